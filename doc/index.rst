@@ -1,0 +1,17 @@
+Bamberg-TCSPC
+=============
+
+.. toctree::
+   :maxdepth: 1
+
+   architecture
+   interface
+   registers
+   result_store
+   ingress
+   accumulator
+   peak
+   fine
+   sequencer
+   verification
+   design_review
