@@ -1,0 +1,251 @@
+Frame sequencer
+===============
+
+The sequencer (``bmb_seq``) turns the stream of shot markers into frames. It places every
+marker in its frame by sequence number, tells the ingress which phase the events of that
+shot belong to, and hands each histogram half to the peak search, the fine estimator or the
+clear engine when the phase that wrote it is over. It also keeps the deadlines of both
+consumers, recovers from sequence jumps, and runs the block's timestamp.
+
+Frame timeline
+--------------
+
+A frame is ``C`` coarse shots, ``G`` gap shots and ``F`` fine shots (registers
+``COARSE_SHOTS``, ``GAP_SHOTS`` and ``FINE_SHOTS``), so ``T = C + G + F`` shots in all.
+Every count must be at least 1 and ``T`` must stay below 2^16. The sequencer copies the
+three counts and the sums ``C + G``, ``T`` and ``T + C`` into its own registers while no
+frame runs, and keeps them frozen during a frame. A count written while a frame runs
+therefore takes effect at the next frame start from idle.
+
+The first marker of a frame has sequence number ``s0``. Every later marker gets the index
+``i = (seq - s0) mod 2^16``, and the index alone decides the phase. Lost markers never move
+a boundary, they only mark the frame degraded. The ingress sees the new phase in the cycle
+after the marker, which is when it checks the events that arrived with that marker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - When
+     - What the sequencer does
+   * - first marker, ``i = 0``
+     - Frame N starts in the coarse phase. Its tag is ``N mod 4`` and its timestamp is the
+       timestamp in that cycle. Events are accepted into half 0 once that half is free.
+   * - ``i = C`` (gap start)
+     - Phase gap, events rejected. ``win_clear_o`` pulses. Half 0 is drained, then scanned
+       into the peak search (``scan_cmd_o`` start with half 0 and ``peak_start_o`` with
+       the frame tag). The turnaround count starts. If the fine estimation of frame N-1 is
+       still running, it gets its deadline.
+   * - ``i = C + G`` (fine start)
+     - Phase fine, events accepted into half 1 once it is free. If the peak search of frame
+       N is still busy, it gets its deadline.
+   * - ``i >= T`` (frame end)
+     - Frame N+1 starts with ``s0 + T`` as its first sequence and ``i - T`` as the index of
+       this marker. Half 1 is drained, then scanned into the fine estimator
+       (``fine_start_o`` with frame N's number, timestamp and degraded flag).
+   * - ``scan_busy_i`` falls
+     - The scanned half is free again, because the scan writes zero behind every word.
+   * - ``clear_busy_i`` falls
+     - The cleared halves are free. The first fall after reset sets ``cleared``.
+   * - ``peak_busy_i`` falls
+     - The turnaround count of that gap is published.
+   * - ``fine_busy_i`` falls
+     - Nothing by itself. It matters for the tail and for ``idle``.
+
+Example
+~~~~~~~
+
+The top-level tests use short frames with ``C = 8``, ``G = 16`` and ``F = 24``. Markers come
+every 1,125 cycles, so a frame is 48 shots or 54,000 cycles. Suppose the first marker after
+enable carries sequence 1000. Then:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Marker
+     - Index
+     - Effect
+   * - 1000
+     - 0
+     - frame 0 starts, coarse, tag 0
+   * - 1008
+     - 8
+     - gap, drain and scan half 0, peak search for tag 0
+   * - 1024
+     - 24
+     - fine, the peak search had 16 shots (18,000 cycles)
+   * - 1048
+     - 48
+     - frame 1 starts (``s0`` = 1048), frame 0 goes to the fine estimator
+   * - 1056
+     - 8 of frame 1
+     - gap of frame 1, the estimation of frame 0 must be done
+
+If marker 1048 is lost and 1049 arrives with one lost shot, frame 1 still starts at the
+1048 boundary. Marker 1049 gets index 1, frame 1 is degraded and frame 0 is not, because
+the lost shot belongs to frame 1. If 1047 and 1048 are both lost, both frames are degraded.
+
+The estimation of frame N has the coarse phase of frame N+1, here 8 shots (9,000 cycles).
+
+Halves and drain
+----------------
+
+The coarse phase always writes half 0 and the fine phase half 1. We track each half with a
+small job: when the phase that wrote a half ends, the job raises ``drain_o`` for that half
+and waits until ``ingress_busy_i`` and ``accum_busy_i`` of that half have been low for four
+cycles in a row. An event checked against the old phase can still be between the ingress
+check and its busy flag for one or two cycles, so one quiet cycle is not enough. Then the
+job starts the scan and its consumer in the same cycle, or the clear engine when nobody will
+read the half. ``drain_o`` stays high until that start.
+
+A half is free when it has no job and no scan or clear is running on it. ``phase_o.accept``
+is high only in the coarse and fine phases and only while the phase's half is free. Events
+that arrive while it is low are rejected and counted as outside a phase.
+
+There is one scan engine. Scans run one at a time, and when both halves wait for it, the
+older job goes first. The clear engine is separate and can run on one half while the other
+is scanned, never on a half that is being scanned.
+
+Deadlines
+---------
+
+The peak search of frame N must finish by the fine start of frame N. The fine estimation of
+frame N must finish by the gap start of frame N+1. At a missed deadline the sequencer pulses
+``peak_deadline_o`` or ``fine_deadline_o``, stops the scan with ``scan_cmd_o.stop`` if it is
+still reading that consumer's half, counts the miss in ``deadline_misses`` and pulses
+``evt_deadline_o``. The consumer then sends its remaining pixels with cause deadline. The
+stopped scan keeps clearing its half, so the half is free once ``scan_busy_i`` falls.
+
+A job can still be waiting for the scan engine when its deadline passes, for example when
+lost markers skip the whole gap. The deadline then fires as soon as the consumer has started
+and raised its busy flag, so every pixel still gets its record. A job whose consumer
+finished on its own before that is not counted as a miss.
+
+Lost markers
+------------
+
+``shot_i.lost`` marks the running frame degraded. At the marker that ends a frame, the lost
+shots are split by index: those before index ``T`` degrade the old frame and those from
+index ``T`` on degrade the new one. ``degraded_frames`` counts each degraded frame at its
+end.
+
+A marker can skip more than one boundary. Skipping the gap starts the peak search late and
+cuts it at once. A frame that ends straight out of its gap has no fine data, so its search
+is cut and nothing is estimated. A frame that ends straight out of its coarse phase has no
+search either, and half 0 is cleared before the next frame accepts events. If a marker lands
+at or beyond index ``T + C``, it would fall outside the next frame's coarse phase. The old
+grid is then given up, and the next frame starts at this marker with ``s0 = seq``.
+
+Disable and tail
+----------------
+
+Clearing ``CTRL.ENABLE`` lets the running frame finish and starts no new one. At its end
+marker the phase goes idle and the frame's half 1 is drained and scanned into the fine
+estimator as usual. Markers may have stopped by then, so the tail deadline is a cycle count,
+not a marker: ``(C + G) * 1,125`` cycles after the end marker (27,000 cycles in the example).
+That is longer than the ``C`` shots an ordinary frame's estimation gets. The block is idle
+once the estimation and its scan are done and both halves are free. Setting the enable bit
+again starts frame N+1 at the next marker, even while the tail estimation still runs, and
+this frame's gap start is then also a deadline for it.
+
+Only the first frame after reset, after enable or after an abort has no fine data before
+it, so no estimation runs during its coarse phase.
+
+Abort
+-----
+
+A frame is aborted by a marker with ``shot_i.jump`` set (a backward jump, or a forward jump
+beyond the sequence limit), or by ``MARKER_TIMEOUT`` cycles without a marker while a frame
+runs (0 disables the timeout). The phase goes idle at once, so events are rejected,
+and ``evt_frame_abort_o`` or ``evt_marker_timeout_o`` pulses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Aborted in
+     - Recovery
+   * - coarse
+     - Half 0 is drained and cleared.
+   * - gap or fine
+     - A search still waiting for the scan is dropped and half 0 is drained and cleared.
+       A running search gets its deadline. If its scan is still reading half 0, the scan
+       is stopped and half 0 is cleared once the scan has wound down. No miss is counted.
+   * - fine
+     - In addition, half 1 is drained and cleared.
+
+The next frame starts at the first marker after all these clears have finished, if the
+block is enabled. An estimation of the previous frame that is already under way continues.
+Its deadline is the gap start of the next frame. If none follows, it ends on its own. A
+marker that arrives while no frame runs has its ``jump`` flag ignored and can start a frame.
+
+Timestamp
+---------
+
+``timestamp_o`` is a 16-bit counter, 0 after reset, that advances once every
+``TS_PRESCALE + 1`` cycles and wraps. A frame's timestamp is the counter value in the cycle
+of the frame's first marker.
+
+Power-up
+--------
+
+After reset the sequencer drains both halves for four cycles and then starts the clear
+engine on both (``clear_cmd_o.halves = 2'b11``). ``cleared`` is set when that clear ends.
+No frame starts before that, and the phase stays idle with ``accept`` low.
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Meaning
+   * - ``phase``
+     - Phase of the running frame, idle when none runs
+   * - ``idle``
+     - No frame, tail, job, scan, clear, peak search or estimation, both halves free and
+       the power-up clear done
+   * - ``cleared``
+     - The power-up clear has finished
+   * - ``frame``
+     - Number of the running frame, or of the last one
+   * - ``timestamp``
+     - Current timestamp
+   * - ``frames``
+     - Frames started since reset (32 bits, wraps), aborted frames included
+   * - ``degraded_frames``
+     - Frames that ended degraded (32 bits, wraps)
+   * - ``turnaround``
+     - Cycles from the last completed gap-start marker until its peak search went idle,
+       including searches cut by their deadline
+   * - ``deadline_misses``
+     - Peak search and fine estimation deadlines missed (32 bits, wraps)
+
+Neighbour rules
+---------------
+
+The sequencer relies on these rules, and its assertions check them in simulation:
+
+* ``scan_busy_i``, ``clear_busy_i``, ``peak_busy_i`` and ``fine_busy_i`` rise in the cycle
+  after their start pulse and stay high until the work is done;
+* a scan stopped by ``scan_cmd_o.stop`` keeps clearing its half, and ``scan_busy_i`` falls
+  only when the whole half is zero;
+* ``clear_busy_i`` falls only when every half named in ``clear_cmd_o.halves`` is zero.
+
+The sequencer itself never starts a scan or a clear while the engine is busy, never starts
+the peak search and the fine estimator in the same cycle, and never clears a half that is
+being scanned.
+
+Limitations
+-----------
+
+* Every pixel of an aborted frame should get a record with cause sequence. The sequencer
+  does not yet produce these records, so an aborted frame currently leaves no records.
+* The wrap sweep does not reach the frame timestamps held by the sequencer, so a frame
+  timestamp handed to the fine estimator is never marked stale.
+* If half 0 still has a clear waiting at a gap start, or half 1 still has an unstarted job
+  at a frame end, that frame gets no peak search or no estimation. This needs a clear or a
+  scan that outlasts a whole phase and is not expected with the specified phase lengths.
