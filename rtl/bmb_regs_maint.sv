@@ -1,0 +1,369 @@
+// Error log, maintenance and injection registers (0x180 to 0x1FF) of the register unit, which
+// passes word addresses with bits 1:0 cleared. The error log keeps the first ECC event since
+// it was cleared, and an uncorrectable or address event replaces a logged corrected one. A
+// maintenance request is held on maint_valid_o until accepted and is busy until its response,
+// which for a read also loads the data and check registers.
+module bmb_regs_maint
+  import bmb_pkg::*;
+#(
+    parameter type maint_req_t = bmb_pkg::maint_req_t,
+    parameter type maint_rsp_t = bmb_pkg::maint_rsp_t
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic       [ApbAddrBits-1:0] addr_i,
+    input  logic       [ApbDataBits-1:0] wdata_i,
+    input  logic                         write_i,
+    output logic       [ApbDataBits-1:0] read_value_o,
+    output logic                         mapped_o,
+    output logic                         writable_o,
+    output logic                         idle_only_o,
+    output logic                         value_ok_o,
+    input  logic       [  FrameBits-1:0] frame_i,
+    output logic                         maint_valid_o,
+    output maint_req_t                   maint_req_o,
+    input  logic                         maint_ready_i,
+    input  logic                         maint_rsp_valid_i,
+    input  maint_rsp_t                   maint_rsp_i,
+    output inject_t                      inject_o,
+    input  logic                         inject_done_i,
+    input  logic                         ecc_valid_i,
+    input  ecc_evt_t                     ecc_i
+);
+
+  typedef logic [ApbAddrBits-1:0] addr_t;
+  typedef logic [ApbDataBits-1:0] data_t;
+
+  localparam addr_t AddrErrlogKind = 16'h0180;
+  localparam addr_t AddrErrlogBank = 16'h0184;
+  localparam addr_t AddrErrlogRow = 16'h0188;
+  localparam addr_t AddrErrlogSyndrome = 16'h018C;
+  localparam addr_t AddrErrlogPixel = 16'h0190;
+  localparam addr_t AddrErrlogFrame = 16'h0194;
+  localparam addr_t AddrMaintCtrl = 16'h01C0;
+  localparam addr_t AddrMaintAddr = 16'h01C4;
+  localparam addr_t AddrMaintData0 = 16'h01C8;
+  localparam addr_t AddrMaintData1 = 16'h01CC;
+  localparam addr_t AddrMaintData2 = 16'h01D0;
+  localparam addr_t AddrMaintCheck = 16'h01D4;
+  localparam addr_t AddrMaintStatus = 16'h01D8;
+  localparam addr_t AddrMaintSyndrome = 16'h01DC;
+  localparam addr_t AddrInjectCtrl = 16'h01E0;
+  localparam addr_t AddrInjectAddr = 16'h01E4;
+  localparam addr_t AddrInjectFlip = 16'h01E8;
+  localparam addr_t AddrInjectFlipHigh = 16'h01EC;
+  localparam addr_t AddrInjectFold = 16'h01F0;
+
+  localparam int unsigned MaintGoBit = 0;
+  localparam int unsigned MaintWriteBit = 1;
+  localparam int unsigned MaintRawBit = 2;
+  localparam int unsigned AddrBankLow = 16;
+  localparam int unsigned InjectSliceLow = 4;
+  localparam int unsigned DataWordBits = 32;
+  localparam int unsigned MaintHighBits = MaintDataBits - 2 * DataWordBits;
+  localparam int unsigned FlipHighBits = MacroWidth - DataWordBits;
+  localparam int unsigned FoldBits = RowMaxBits + BankBits;
+  localparam int unsigned CheckWordBits = MaintSlicesMax * 8;
+
+  addr_t                               addr;
+
+  // Error log
+  ecc_kind_e                           log_kind_q;
+  logic      [               1:0]      log_slice_q;
+  logic                                log_half_q;
+  logic      [      BankBits-1:0]      log_bank_q;
+  logic      [    RowMaxBits-1:0]      log_row_q;
+  logic      [               7:0]      log_syndrome_q;
+  logic      [     PixelBits-1:0]      log_pixel_q;
+  logic      [     FrameBits-1:0]      log_frame_q;
+  logic                                log_clear;
+  ecc_kind_e                           log_kind_base;
+  logic                                log_take;
+
+  // Maintenance
+  logic                                maint_valid_q;
+  logic                                maint_busy_q;
+  logic                                maint_read_q;
+  logic                                maint_done_q;
+  logic                                maint_write_q;
+  logic                                maint_raw_q;
+  logic      [      BankBits-1:0]      maint_bank_q;
+  logic      [    RowMaxBits-1:0]      maint_row_q;
+  logic      [ MaintDataBits-1:0]      maint_data_q;
+  logic      [MaintSlicesMax-1:0][7:0] maint_check_q;
+  logic      [MaintSlicesMax-1:0][7:0] maint_syndrome_q;
+  logic      [MaintSlicesMax-1:0]      maint_corrected_q;
+  logic      [MaintSlicesMax-1:0]      maint_uncorrectable_q;
+  logic      [MaintSlicesMax-1:0]      maint_address_q;
+
+  // Injection
+  logic                                inject_arm_q;
+  logic                                inject_rearm_q;
+  logic      [               1:0]      inject_slice_q;
+  logic      [      BankBits-1:0]      inject_bank_q;
+  logic      [    RowMaxBits-1:0]      inject_row_q;
+  logic      [    MacroWidth-1:0]      inject_flip_q;
+  logic      [      FoldBits-1:0]      inject_fold_q;
+
+  assign addr = addr_i;
+
+  // Decode
+  always_comb begin
+    read_value_o = '0;
+    mapped_o     = 1'b1;
+    writable_o   = 1'b0;
+    idle_only_o  = 1'b0;
+    value_ok_o   = 1'b1;
+
+    unique case (addr)
+      AddrErrlogKind: begin
+        read_value_o = data_t'({log_half_q, log_slice_q, log_kind_q});
+        writable_o   = 1'b1;
+      end
+      AddrErrlogBank: read_value_o = data_t'(log_bank_q);
+      AddrErrlogRow: read_value_o = data_t'(log_row_q);
+      AddrErrlogSyndrome: read_value_o = data_t'(log_syndrome_q);
+      AddrErrlogPixel: read_value_o = data_t'(log_pixel_q);
+      AddrErrlogFrame: read_value_o = data_t'(log_frame_q);
+
+      AddrMaintCtrl: read_value_o = data_t'({maint_raw_q, maint_write_q, 1'b0});
+      AddrMaintAddr: begin
+        read_value_o = data_t'(maint_row_q);
+        read_value_o[AddrBankLow+:BankBits] = maint_bank_q;
+      end
+      AddrMaintData0: read_value_o = maint_data_q[0+:DataWordBits];
+      AddrMaintData1: read_value_o = maint_data_q[DataWordBits+:DataWordBits];
+      AddrMaintData2: read_value_o = data_t'(maint_data_q[2*DataWordBits+:MaintHighBits]);
+      AddrMaintCheck: read_value_o = data_t'(maint_check_q);
+      AddrMaintStatus: begin
+        read_value_o = data_t'({
+          1'b0,
+          maint_address_q,
+          1'b0,
+          maint_uncorrectable_q,
+          1'b0,
+          maint_corrected_q,
+          2'b00,
+          maint_done_q,
+          maint_busy_q
+        });
+      end
+      AddrMaintSyndrome: read_value_o = data_t'(maint_syndrome_q);
+
+      AddrInjectCtrl: begin
+        read_value_o = data_t'(inject_arm_q || inject_rearm_q);
+        read_value_o[InjectSliceLow+:2] = inject_slice_q;
+        writable_o = 1'b1;
+      end
+      AddrInjectAddr: begin
+        read_value_o = data_t'(inject_row_q);
+        read_value_o[AddrBankLow+:BankBits] = inject_bank_q;
+        writable_o = 1'b1;
+      end
+      AddrInjectFlip: begin
+        read_value_o = inject_flip_q[0+:DataWordBits];
+        writable_o   = 1'b1;
+      end
+      AddrInjectFlipHigh: begin
+        read_value_o = data_t'(inject_flip_q[DataWordBits+:FlipHighBits]);
+        writable_o   = 1'b1;
+      end
+      AddrInjectFold: begin
+        read_value_o = data_t'(inject_fold_q);
+        writable_o   = 1'b1;
+      end
+
+      default: mapped_o = 1'b0;
+    endcase
+
+    // Maintenance registers are written only while idle and never while a request is open
+    if (addr inside {AddrMaintCtrl, AddrMaintAddr, AddrMaintData0, AddrMaintData1, AddrMaintData2,
+        AddrMaintCheck}) begin
+      writable_o  = 1'b1;
+      idle_only_o = 1'b1;
+      value_ok_o  = !maint_busy_q;
+    end
+  end
+
+  // Error log. A clear and an event in one cycle log the event.
+  assign log_clear = write_i && (addr == AddrErrlogKind);
+  assign log_kind_base = log_clear ? EccNone : log_kind_q;
+  assign log_take = ecc_valid_i && (ecc_i.kind != EccNone)
+      && ((log_kind_base == EccNone)
+          || ((log_kind_base == EccCorrected) && (ecc_i.kind != EccCorrected)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_kind_q     <= EccNone;
+      log_slice_q    <= '0;
+      log_half_q     <= 1'b0;
+      log_bank_q     <= '0;
+      log_row_q      <= '0;
+      log_syndrome_q <= '0;
+      log_pixel_q    <= '0;
+      log_frame_q    <= '0;
+    end else if (log_take) begin
+      log_kind_q     <= ecc_i.kind;
+      log_slice_q    <= ecc_i.slice;
+      log_half_q     <= ecc_i.half;
+      log_bank_q     <= ecc_i.bank;
+      log_row_q      <= ecc_i.row;
+      log_syndrome_q <= ecc_i.syndrome;
+      log_pixel_q    <= ecc_i.pixel;
+      log_frame_q    <= frame_i;
+    end else if (log_clear) begin
+      log_kind_q     <= EccNone;
+      log_slice_q    <= '0;
+      log_half_q     <= 1'b0;
+      log_bank_q     <= '0;
+      log_row_q      <= '0;
+      log_syndrome_q <= '0;
+      log_pixel_q    <= '0;
+      log_frame_q    <= '0;
+    end
+  end
+
+  // Maintenance requests. Every request, read or write, ends with its one response.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_valid_q         <= 1'b0;
+      maint_busy_q          <= 1'b0;
+      maint_read_q          <= 1'b0;
+      maint_done_q          <= 1'b0;
+      maint_write_q         <= 1'b0;
+      maint_raw_q           <= 1'b0;
+      maint_bank_q          <= '0;
+      maint_row_q           <= '0;
+      maint_data_q          <= '0;
+      maint_check_q         <= '0;
+      maint_syndrome_q      <= '0;
+      maint_corrected_q     <= '0;
+      maint_uncorrectable_q <= '0;
+      maint_address_q       <= '0;
+    end else begin
+      if (write_i) begin
+        unique case (addr)
+          AddrMaintCtrl: begin
+            maint_write_q <= wdata_i[MaintWriteBit];
+            maint_raw_q   <= wdata_i[MaintRawBit];
+            if (wdata_i[MaintGoBit]) begin
+              maint_valid_q <= 1'b1;
+              maint_busy_q  <= 1'b1;
+              maint_read_q  <= !wdata_i[MaintWriteBit];
+              maint_done_q  <= 1'b0;
+            end
+          end
+          AddrMaintAddr: begin
+            maint_row_q  <= wdata_i[RowMaxBits-1:0];
+            maint_bank_q <= wdata_i[AddrBankLow+:BankBits];
+          end
+          AddrMaintData0: maint_data_q[0+:DataWordBits] <= wdata_i;
+          AddrMaintData1: maint_data_q[DataWordBits+:DataWordBits] <= wdata_i;
+          AddrMaintData2: maint_data_q[2*DataWordBits+:MaintHighBits] <= wdata_i[MaintHighBits-1:0];
+          AddrMaintCheck: maint_check_q <= wdata_i[CheckWordBits-1:0];
+          default: ;
+        endcase
+      end
+
+      if (maint_valid_q && maint_ready_i) begin
+        maint_valid_q <= 1'b0;
+      end
+
+      if (maint_rsp_valid_i && maint_busy_q && (!maint_valid_q || maint_ready_i)) begin
+        maint_busy_q          <= 1'b0;
+        maint_done_q          <= 1'b1;
+        maint_syndrome_q      <= maint_rsp_i.syndrome;
+        maint_corrected_q     <= maint_rsp_i.corrected;
+        maint_uncorrectable_q <= maint_rsp_i.uncorrectable;
+        maint_address_q       <= maint_rsp_i.address;
+        if (maint_read_q) begin
+          maint_data_q  <= maint_rsp_i.data;
+          maint_check_q <= maint_rsp_i.check;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    maint_req_o       = '0;
+    maint_req_o.write = maint_write_q;
+    maint_req_o.raw   = maint_raw_q;
+    maint_req_o.bank  = maint_bank_q;
+    maint_req_o.row   = maint_row_q;
+    maint_req_o.data  = maint_data_q;
+    maint_req_o.check = maint_check_q;
+  end
+
+  assign maint_valid_o = maint_valid_q;
+
+  // Injection. The accumulator alters one write per arm and needs arm low in between, so an
+  // arm write that meets inject_done_i takes effect one cycle later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_arm_q   <= 1'b0;
+      inject_rearm_q <= 1'b0;
+      inject_slice_q <= '0;
+      inject_bank_q  <= '0;
+      inject_row_q   <= '0;
+      inject_flip_q  <= '0;
+      inject_fold_q  <= '0;
+    end else begin
+      inject_rearm_q <= 1'b0;
+      if (inject_rearm_q) begin
+        inject_arm_q <= 1'b1;
+      end
+
+      if (write_i) begin
+        unique case (addr)
+          AddrInjectCtrl: begin
+            inject_slice_q <= wdata_i[InjectSliceLow+:2];
+            if (inject_done_i) begin
+              inject_arm_q   <= 1'b0;
+              inject_rearm_q <= wdata_i[0];
+            end else begin
+              inject_arm_q <= wdata_i[0];
+            end
+          end
+          AddrInjectAddr: begin
+            inject_row_q  <= wdata_i[RowMaxBits-1:0];
+            inject_bank_q <= wdata_i[AddrBankLow+:BankBits];
+          end
+          AddrInjectFlip: inject_flip_q[0+:DataWordBits] <= wdata_i;
+          AddrInjectFlipHigh:
+          inject_flip_q[DataWordBits+:FlipHighBits] <= wdata_i[FlipHighBits-1:0];
+          AddrInjectFold: inject_fold_q <= wdata_i[FoldBits-1:0];
+          default: ;
+        endcase
+      end
+
+      if (inject_done_i && !(write_i && (addr == AddrInjectCtrl))) begin
+        inject_arm_q <= 1'b0;
+      end
+    end
+  end
+
+  assign inject_o = '{
+          arm: inject_arm_q,
+          bank: inject_bank_q,
+          row: inject_row_q,
+          slice: inject_slice_q,
+          flip: inject_flip_q,
+          fold_flip: inject_fold_q
+      };
+
+  // Assertions
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      maint_valid_o && !maint_ready_i |=> maint_valid_o && $stable(
+      maint_req_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) maint_valid_o |-> maint_busy_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inject_done_i |=> !inject_o.arm);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> mapped_o && writable_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      log_kind_q inside {EccDouble, EccAddress} && !log_clear |=> $stable(
+      log_kind_q
+  ));
+`endif
+
+endmodule
