@@ -1,0 +1,66 @@
+# Bamberg-TCSPC: lint, elaboration, tests and mutation testing.
+#   make lint test elab mutants     what CI runs (.ci/run)
+# BUILD is the output folder (git-ignored); RTL is the RTL folder, which mutation runs point
+# at a mutated copy. Tests are listed in dv/tests/Makefile.inc.
+
+BUILD     ?= build
+RTL       ?= rtl
+PYTHON    ?= python3
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+NPROC     ?= $(shell nproc 2>/dev/null || echo 2)
+
+RTL_F    = $(RTL)/bmb_tcspc.f
+MODELS_F = dv/models/models.f
+BUILDS   = 0 1 2
+
+# Lint: every build through Verilator -Wall (waivers in dv/lint/verilator.vlt) and slang
+# -Wextra; any warning fails. slang's useless-cast (a cast that a parameter set makes a
+# no-op) and case-redundant-default (a default in a unique case) are off.
+LINT_TOP        = dv/lint/bmb_lint_top.sv
+VERILATOR_LINT  = $(VERILATOR) --lint-only -Wall --top-module bmb_lint_top dv/lint/verilator.vlt
+SLANG_LINT      = $(SLANG) --top bmb_lint_top -Wextra -Wno-useless-cast \
+                  -Wno-case-redundant-default -Werror --error-limit 50
+
+LINT_VERILATOR = $(addprefix lint-verilator-,$(BUILDS))
+LINT_SLANG     = $(addprefix lint-slang-,$(BUILDS))
+
+.PHONY: all lint elab test mutants clean $(LINT_VERILATOR) $(LINT_SLANG)
+
+all: lint test elab
+
+lint: $(LINT_VERILATOR) $(LINT_SLANG)
+	@echo "lint: builds $(BUILDS) clean in Verilator and slang"
+
+# Static pattern rules: a plain pattern rule is never used for a .PHONY target
+$(LINT_VERILATOR): lint-verilator-%:
+	@echo "== lint: Verilator, build $*"
+	$(VERILATOR_LINT) -GBuild=$* -F $(RTL_F) -F $(MODELS_F) $(LINT_TOP)
+
+$(LINT_SLANG): lint-slang-%:
+	@echo "== lint: slang, build $*"
+	$(SLANG_LINT) -G Build=$* -F $(RTL_F) -F $(MODELS_F) $(LINT_TOP)
+
+# Elaboration in Yosys: default build, macros as black boxes; fails on latches, loops,
+# undriven or multiply driven nets
+elab:
+	@echo "== elab: Yosys, build 0, top bmb_tcspc"
+	YOSYS=$(YOSYS) syn/elab.sh $(RTL_F) $(BUILD)/elab
+
+# Tests: every name in TESTS runs as make target test-<name>
+include dv/tests/Makefile.inc
+
+test:
+	$(PYTHON) dv/tests/run_tests.py --make "$(MAKE)" --build $(BUILD) --jobs $(TEST_JOBS) $(TESTS)
+
+# Mutation testing: the rows of dv/mutants/mutants.tsv, each against a mutated copy of rtl/
+MUTANT_JOBS    ?= $(NPROC)
+MUTANT_TIMEOUT ?= 900
+
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --rtl $(RTL) \
+	  --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --make "$(MAKE)"
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,30 @@
+bmb_pkg.sv
+bmb_rst_sync.sv
+bmb_sram_sp.sv
+bmb_secded_enc.sv
+bmb_secded_syn.sv
+bmb_secded_fix.sv
+bmb_fifo.sv
+bmb_skid.sv
+bmb_divider.sv
+bmb_window_table.sv
+bmb_loss_counters.sv
+bmb_ingress_lane.sv
+bmb_ingress.sv
+bmb_accum_bank.sv
+bmb_accum_scan.sv
+bmb_accum_clear.sv
+bmb_accum.sv
+bmb_peak_mul.sv
+bmb_peak_merge.sv
+bmb_peak_finish.sv
+bmb_peak.sv
+bmb_fine_mul.sv
+bmb_fine_engine.sv
+bmb_fine.sv
+bmb_seq.sv
+bmb_result.sv
+bmb_irq_queue.sv
+bmb_regs_maint.sv
+bmb_regs.sv
+bmb_tcspc.sv
