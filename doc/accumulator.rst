@@ -1,0 +1,357 @@
+Accumulator
+===========
+
+The accumulator (``bmb_accum``) holds the histograms of both halves, half 0 for the coarse
+phase and half 1 for the fine phase, in eight one-port SRAM banks. It takes up to two
+increments per cycle from the ingress, applies each one exactly once to the newest value of
+its word, and later reads a whole half out in pixel order through the scan, writing every
+word back to zero behind it. The accumulator knows nothing about modes. A pixel simply owns
+``words_per_pixel`` words of four counters (64 in the default and wide builds, 32 in the
+small build), and the ingress decides which counter an event goes to.
+
+The unit is split over four files:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - ``rtl/bmb_accum.sv``
+     - Lane merge and bank steering, the port schedule, maintenance, injection, the ECC log
+       and counters, the pixel error bits
+   * - ``rtl/bmb_accum_bank.sv``
+     - One bank: request queue, read-modify-write pipeline, port arbiter, SRAM
+   * - ``rtl/bmb_accum_scan.sv``
+     - Scan engine with its two-group buffer and the clip reports
+   * - ``rtl/bmb_accum_clear.sv``
+     - Clear engine
+
+Word format
+-----------
+
+A logical word holds four saturating counters and a clip count. The clip count adds up
+every increment that a saturated counter had to throw away, so the ingress can add it to
+the pixel's loss counter when the word is scanned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Bits
+     - Field
+     - Meaning
+   * - ``[c*N +: N]``, c = 0..3
+     - counter c
+     - Saturates at 2^N-1, N is ``CounterBits`` (12, 10, 14)
+   * - ``[4*N +: 22]``
+     - clip
+     - Increments lost to saturation in this word, saturates at 2^22-1
+
+The word is padded with zeros to a whole number of slices and cut into slices. Slice s goes
+into macro column s of the bank (``fakeram7_2048x39``, 39 bits wide). Each slice has its own
+Hsiao code over its data bits and the full physical address ``{bank, row}``, which is not
+stored. A slice read from the wrong row therefore shows a syndrome equal to an address
+column, which we report as an address error. Because every macro has its own code, a stuck
+address bit in any single macro is caught.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 16 16 18 18
+
+   * - Build
+     - Data bits
+     - Slices
+     - Data per slice
+     - Check per slice
+     - Address bits
+   * - default
+     - 70
+     - 3
+     - 24
+     - 7
+     - 14
+   * - small
+     - 62
+     - 2
+     - 31
+     - 7
+     - 11
+   * - wide
+     - 78
+     - 3
+     - 26
+     - 7
+     - 14
+
+Within macro column s the slice data sits at bits ``[0 +: data per slice]`` and its check
+bits directly above. The remaining bits of the column are written as zero and ignored on
+read.
+
+Banks and rows
+--------------
+
+Word w of pixel p in half h lives at:
+
+* group ``g = w >> 3``
+* bank ``w[2:0] ^ bank_hash(p, g)``
+* row ``{h, p, g}`` (11 bits in the default build, 8 in the small build)
+
+The row is the same for all eight words of an aligned group, and the hash is an XOR with a
+value that depends only on the pixel and the group, so the eight words of a group always
+land in eight different banks. The scan relies on this to read a group in parallel.
+
+Both halves share all eight banks. Random traffic at two events per cycle needs about four
+accesses per cycle (a read and a write per event), which is half the port time of eight
+banks. The hash has to spread the structured streams too. A plain XOR of the pixel and the
+group bits puts a word stride of 9 of one pixel into a single bank, so ``bank_hash`` runs
+the low group bits through a 3-bit S-box first (see ``bmb_pkg``).
+
+Lane stage
+----------
+
+Each lane's request is turned into a bank and a row. When both lanes carry the same word
+in one cycle (same half, pixel and word), they become one request whose counter increments
+add up, so the same counter gets +2. Each bank has an eight-entry queue that takes up to two
+requests per cycle, so two lanes on different words of one bank do not block each other
+while there is room.
+
+A lane's ``inc_ready_o`` depends only on the fill level of its bank's queue. Lane 0
+needs one free entry. Lane 1 needs one free entry, or two when lane 0 targets the same bank
+with a different word. A merged pair needs one entry and is taken or refused as a whole.
+
+Read-modify-write pipeline
+--------------------------
+
+Each bank pops at most one request per cycle from its queue. A request whose word is not in
+flight reads the SRAM and then walks through four stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Work
+   * - read
+     - The SRAM read is issued. The request's row and increments are registered.
+   * - syndrome
+     - The macro output arrives. Each slice's syndrome is computed with the bank and row
+       folded in.
+   * - correct
+     - A single-bit error is corrected, and the slice flags (corrected, uncorrectable,
+       address) are registered.
+   * - hold
+     - The counters are incremented with saturation, and the overflow goes to the clip
+       count. The result stays here as the newest value of the word.
+
+The check bits are computed when the hold stage writes its word back, in the cycle of the
+write, so there are three register stages between the read and the write in addition to
+the macro's own output register.
+
+Forwarding, merge and hold
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The head of the queue is compared with the row of every stage. If the word is in the read,
+syndrome or correct stage, the head's increments are added to that stage's pending
+increments and the head is popped without a read. If the word is in the hold stage, the
+head's increments are added to the held value directly. So a word is in at most one stage
+at a time, and it is read only once while it keeps being hit.
+
+The hold stage writes its word back only when another word arrives from the correct stage,
+when ``drain_i`` is set for the word's half, or when a maintenance access targets that row.
+A stream in which every event hits one bin therefore costs one read in total. The unit test
+measures exactly one SRAM read for 6,000 events of one bin (``make test-accum``).
+
+A head request for the word that the hold stage is writing back in the same cycle waits one
+cycle and then reads the SRAM, which by then holds the written value.
+
+``busy_o[h]`` is high while any request of half h is in a queue, in a pipeline stage or in
+a hold stage. The sequencer keeps ``drain_i[h]`` high until both the ingress and the
+accumulator report half h idle, and starts the scan only after that.
+
+Port priority
+-------------
+
+Each bank's single port serves one access per cycle, in this order:
+
+1. write-back of the hold stage when a new word pushes it out
+2. the guaranteed scan slot (see below)
+3. write-back for a drain or for maintenance
+4. a read for the head of the queue
+5. a clear write
+6. a scan read or scan write
+7. a maintenance access
+
+The scan is guaranteed one slot in every 16 cycles of each bank. A free-running 4-bit phase
+counter is common to all banks, and in phase 0 a pending scan access wins the port. A read
+issued three cycles earlier would push a word out of the hold stage exactly in phase 0, so
+while a scan is running no queue read is issued in phase 13. The cost is at most two port
+cycles in 16 while a scan is running. Under a stream that keeps one bank's port busy all the
+time, the unit test sees no scan access wait more than 15 cycles.
+
+A maintenance access takes the port only when no write-back, read, clear or scan access
+wants it, and never while its row is in the bank's pipeline. If the row is in the hold
+stage, the maintenance request makes the hold stage write it back first. It is meant for an
+idle block. Under continuous traffic to the same word it can wait indefinitely.
+
+ECC
+---
+
+Every word read by the pipeline or the scan is checked slice by slice. The worst slice
+decides the event for the word: an address error over a double-bit (or other
+uncorrectable) error over a corrected error.
+
+* A corrected word continues with the corrected data and is written back under a fresh code,
+  either by the hold stage or as a zero word by the scan. The event is ``EccCorrected``.
+* An uncorrectable or address error read by the pipeline sets the pixel's error bit for that
+  half and raises ``EccDouble`` or ``EccAddress``. The word, with its data as read, is still
+  incremented and written back under a fresh code, so the error is reported once.
+* The same errors read by the scan raise the same events. They do not set the error bit, but
+  the scan flags the word and the rest of the pixel (see below).
+
+``ecc_valid_o`` and ``ecc_o`` carry at most one event per cycle, from the lowest bank when
+several banks report at once, registered one cycle after the correct stage. Events from the
+other banks are not logged, but ``stat_o.corrected`` and ``stat_o.uncorrectable`` count
+every event (32 bits, wrapping). Maintenance reads report their flags in the response only
+and raise no event.
+
+The error bits (two halves by the build's pixel count) are cleared by reset, by the clear
+engine for the halves it clears, and by the scan when it has handed out or dropped a pixel's
+last word.
+
+Scan
+----
+
+A pulse on ``scan_cmd_i.start`` starts a scan of ``scan_cmd_i.half``. Every bank works
+through the groups ``{pixel, group}`` of the half in order, on its own. For each group it
+reads its word and then writes a zero word under a valid code to the same row. The corrected
+word goes into a buffer of two groups, eight words each. A bank may read the next group only
+when the buffer slot for that group is free, so a slow bank holds back only itself. The
+delivery side hands out the words of the oldest group in word order, one per cycle, each
+taken from the bank ``w[2:0] ^ bank_hash(p, g)``. With an idle port and a consumer that is
+always ready, a half of 8,192 words takes 8,198 cycles in the default build
+(``make test-accum``).
+
+A delivered word (``scan_word_t``) carries the half, pixel and word, ``last`` on the pixel's
+last word, the four counters zero-extended to 16 bits and the clip count. Its ``error`` bit is
+the pixel's error bit OR any uncorrectable or address error on a word of this pixel read so
+far in this scan, in delivery order. After the last word of a pixel is taken, ``clip_valid_o``
+reports the sum of the pixel's clip counts (28 bits) in the next cycle.
+
+A pulse on ``scan_cmd_i.stop`` drops the word waiting at the output and stops delivery and
+clip reports. The banks keep reading and clearing until the whole half is zero, and the error
+bits of the remaining pixels are cleared as their words are dropped. ``scan_busy_o`` is high
+from the start until the half is cleared and the last word has left the output register.
+
+The scan must only be started on a half that is drained and receives no increments. The bank
+asserts this.
+
+Clear engine
+------------
+
+A pulse on ``clear_cmd_i.start`` clears the halves set in ``clear_cmd_i.halves``. Each bank
+steps through every row of those halves on its own and writes a zero word under its valid
+code, one row per cycle when the port is free of write-backs and reads. An idle block clears
+one half in 1,025 cycles and both in 2,049 cycles in the default build (``make
+test-accum``). ``clear_busy_o`` is high until every bank is done. Starting a clear also clears
+the error bits of those halves. As with the scan, the sequencer never lets increments into a
+half while it is being cleared.
+
+Maintenance port
+----------------
+
+The maintenance port takes one request at a time and answers each with one response.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Request
+     - Effect and response
+   * - normal write
+     - ``data`` (low logical bits) is encoded with the address and stored. The response is
+       all zero.
+   * - raw write
+     - ``data`` and ``check[s]`` (low check bits of each slice) are stored as given. The
+       response is all zero.
+   * - read
+     - The response holds the corrected logical data, and for each slice the stored check
+       bits, the syndrome and the corrected, uncorrectable and address flags.
+
+Only the low ``row_bits`` bits of ``row`` are used. Slices beyond the build's slice count read
+as zero in the response.
+
+Injection
+---------
+
+While ``inject_i.arm`` is high, the next write of any kind (write-back, clear, scan zero,
+maintenance) to ``inject_i.bank`` and ``inject_i.row`` is altered in slice ``inject_i.slice``.
+Its check bits are computed over the address XOR ``inject_i.fold_flip`` (aligned at bit 0 of
+the fold ``{bank, row}``), and its 39 physical bits are XORed with ``inject_i.flip``.
+``inject_done_o`` pulses for one cycle, in the cycle after that write. No further write is
+altered until ``arm`` has been low.
+
+Bank conflicts
+--------------
+
+A one-port bank serves at most half an event per cycle when every event needs a read and a
+write. A stream built to put two distinct words into the same bank every cycle, such as the
+bank-0 words of many pixels in turn, needs four accesses per cycle from one port. The bank's
+queue fills, ``inc_ready_o`` goes low, and the ingress drops and counts what its lane FIFOs
+cannot hold, so the per-pixel invariant (accepted events equal counts plus losses) still
+holds. The named structured streams do not do this. In the unit test none of them ever sees
+``inc_ready_o`` low. Lifting the limit would need a private one-read-one-write copy per lane,
+four times the SRAM, which the event statistics do not justify.
+
+Random traffic at two events per cycle into one half while the other half is scanned at full
+speed uses about three quarters of the port time. The queues then fill up now and then, and a
+lane can see ``inc_ready_o`` low for a few cycles, which the ingress lane FIFOs absorb.
+
+Verification
+------------
+
+``make test-accum`` builds ``dv/unit/accum/tb_accum.sv`` in the default, small and wide builds
+and runs it on the macro models. The testbench keeps its own scoreboard of expected counts,
+with saturation and clip applied as specified, and checks every scanned word, every clip
+report, the ECC events and the counters. Each case prints one line, and any mismatch, assertion
+or cycle watchdog makes the run fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - What it drives and checks
+   * - clear after reset
+     - Both halves cleared from random contents, clear and scan time, no ECC events
+   * - random traffic
+     - Both lanes every cycle, random half, pixel, word and counter, scans with and without
+       random ``scan_ready``
+   * - structured streams
+     - Every event in one bin, every pixel in one bin, one pixel over all bins, word strides 1
+       to 64, the same word on both lanes, with the worst queue fill, ``inc_ready_o`` never
+       low and the SRAM reads
+   * - saturation and clip
+     - Counters driven past saturation, two counters of one word, a clip count driven to its
+       maximum
+   * - scan under traffic
+     - Random traffic into half 0 while half 1 is scanned at full speed, then a one-bank
+       stream while half 1 is scanned with backpressure, and the longest wait for a scan slot
+   * - scan stop
+     - Stop after three pixels, nothing delivered afterwards, the half cleared
+   * - clear engine
+     - One half cleared, the other kept
+   * - single-bit
+     - One macro-model bit flip in every physical bit position of a word, met by an increment
+       and met by the scan, with exact counts and every event counted
+   * - double-bit
+     - Met by an increment (pixel flagged for the whole scan) and met by the scan (flagged from
+       that word on), reported once
+   * - stuck address bits
+     - Every row address bit stuck in every macro column (one bank for each pair), reported
+       as an address error with bank, row and slice
+   * - maintenance
+     - Normal and raw writes, check-bit, data-bit, double-bit and address faults read back with
+       their flags and syndromes, a read of a word in the hold stage
+   * - injection
+     - A data-bit flip on a write-back, a folded-address flip on a maintenance write

@@ -1,0 +1,1251 @@
+// Unit testbench of bmb_accum on the macro models, checked against its own scoreboard
+
+module tb_accum
+  import bmb_pkg::*;
+#(
+    parameter int unsigned Build = 0
+);
+
+  localparam bmb_cfg_t Cfg = build_cfg(Build);
+  localparam int Pixels = int'(Cfg.Pixels);
+  localparam int Words = int'(words_per_pixel(Cfg));
+  localparam int GroupBits = int'(word_bits(Cfg)) - 3;
+  localparam int PixelIdx = int'(pixel_idx_bits(Cfg));
+  localparam int RowBits = int'(row_bits(Cfg));
+  localparam int FoldBits = int'(fold_bits(Cfg));
+  localparam int DataBits = int'(data_bits(Cfg));
+  localparam int Slices = int'(hist_slices(Cfg));
+  localparam int SliceData = int'(hist_slice_data_bits(Cfg));
+  localparam int SliceCheck = int'(hist_slice_check_bits(Cfg));
+  localparam int CounterBits = int'(Cfg.CounterBits);
+  localparam int RowsPerHalf = 1 << (RowBits - 1);
+  localparam int SlotPeriod = 16;
+  localparam int WaitLimit = 200_000;
+  localparam longint WatchdogCycles = 4_000_000;
+
+  `include "accum_sb.svh"
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // Device under test
+  logic        [Lanes-1:0] inc_valid = '0;
+  inc_req_t    [Lanes-1:0] inc = '0;
+  logic        [Lanes-1:0] inc_ready;
+  logic        [      1:0] drain = '0;
+  logic        [      1:0] busy;
+  scan_cmd_t               scan_cmd = '0;
+  logic                    scan_busy;
+  logic                    scan_valid;
+  scan_word_t              scan;
+  logic                    scan_ready = 1'b1;
+  logic                    clip_valid;
+  clip_rpt_t               clip;
+  clear_cmd_t              clear_cmd = '0;
+  logic                    clear_busy;
+  logic                    maint_valid = 1'b0;
+  maint_req_t              maint_req = '0;
+  logic                    maint_ready;
+  logic                    maint_rsp_valid;
+  maint_rsp_t              maint_rsp;
+  inject_t                 inject = '0;
+  logic                    inject_done;
+  logic                    ecc_valid;
+  ecc_evt_t                ecc;
+  accum_stat_t             stat;
+
+  bmb_accum #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .inc_valid_i      (inc_valid),
+      .inc_i            (inc),
+      .inc_ready_o      (inc_ready),
+      .drain_i          (drain),
+      .busy_o           (busy),
+      .scan_cmd_i       (scan_cmd),
+      .scan_busy_o      (scan_busy),
+      .scan_valid_o     (scan_valid),
+      .scan_o           (scan),
+      .scan_ready_i     (scan_ready),
+      .clip_valid_o     (clip_valid),
+      .clip_o           (clip),
+      .clear_cmd_i      (clear_cmd),
+      .clear_busy_o     (clear_busy),
+      .maint_valid_i    (maint_valid),
+      .maint_req_i      (maint_req),
+      .maint_ready_o    (maint_ready),
+      .maint_rsp_valid_o(maint_rsp_valid),
+      .maint_rsp_o      (maint_rsp),
+      .inject_i         (inject),
+      .inject_done_o    (inject_done),
+      .ecc_valid_o      (ecc_valid),
+      .ecc_o            (ecc),
+      .stat_o           (stat)
+  );
+
+  // Checking
+  accum_sb sb;
+  int      errors = 0;
+  longint  cycle = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $display("  error at cycle %0d: %s", cycle, message);
+  endfunction
+
+  // Bank and row from the specification, with the hash table written out here
+  localparam int HashTable[8] = '{0, 1, 3, 6, 7, 4, 5, 2};
+
+  function automatic int tb_bank(int pixel, int word);
+    int group = (word >> 3) & 7;
+    int mixed = HashTable[group^(pixel&7)] ^ ((pixel >> 3) & 7) ^ (((pixel >> 6) & 1) * 5);
+    return (word & 7) ^ mixed;
+  endfunction
+
+  function automatic int tb_row(bit half, int pixel, int word);
+    return (int'(half) << (RowBits - 1)) | (pixel << GroupBits) | (word >> 3);
+  endfunction
+
+  function automatic void tb_word_at(int bank, int row, output bit half, output int pixel,
+                                     output int word);
+    int group = row & ((1 << GroupBits) - 1);
+    half  = 1'(row >> (RowBits - 1));
+    pixel = (row >> GroupBits) & ((1 << PixelIdx) - 1);
+    word  = group * 8 + (bank ^ tb_bank(pixel, group * 8));
+  endfunction
+
+  // Hsiao columns: weight 3 first, then 5 and so on, ascending within a weight
+  int hsiao_columns[SliceData+FoldBits];
+
+  function automatic int tb_column(int index);
+    int found = 0;
+    for (int weight = 3; weight <= SliceCheck; weight += 2) begin
+      for (int value = 0; value < (1 << SliceCheck); value++) begin
+        if ($countones(value) == weight) begin
+          if (found == index) return value;
+          found++;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int tb_check(logic [63:0] slice_data, int fold);
+    int check = 0;
+    for (int i = 0; i < SliceData; i++) if (slice_data[i]) check ^= hsiao_columns[i];
+    for (int j = 0; j < FoldBits; j++) if (fold[j]) check ^= hsiao_columns[SliceData+j];
+    return check;
+  endfunction
+
+  function automatic logic [MaintDataBits-1:0] pack_word(accum_sb::word_t value);
+    logic [MaintDataBits-1:0] data = '0;
+    for (int c = 0; c < CountersPerWord; c++) begin
+      for (int i = 0; i < CounterBits; i++) data[c*CounterBits+i] = value.count[c][i];
+    end
+    for (int i = 0; i < ClipBits; i++) data[CountersPerWord*CounterBits+i] = value.clip[i];
+    return data;
+  endfunction
+
+  function automatic logic [63:0] slice_of(logic [MaintDataBits-1:0] data, int slice);
+    logic [63:0] bits = '0;
+    for (int i = 0; i < SliceData; i++) begin
+      if (slice * SliceData + i < DataBits) bits[i] = data[slice*SliceData+i];
+    end
+    return bits;
+  endfunction
+
+  // Fault hooks of the macro models, one agent per bank and column
+  typedef enum int {
+    FaultFlip,
+    FaultStick,
+    FaultRelease
+  } fault_e;
+
+  fault_e fault_op;
+  int     fault_bank;
+  int     fault_col;
+  int     fault_row;
+  int     fault_bit;
+  int     fault_value;
+  bit     fault_req = 0;
+  bit     fault_ack = 0;
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_fault
+    for (genvar col = 0; col < Slices; col++) begin : g_col
+      always @(negedge clk) begin
+        if (fault_req && !fault_ack && fault_bank == bank && fault_col == col) begin
+          case (fault_op)
+            FaultFlip:
+            dut.g_bank[bank].u_bank.u_sram.g_col.u_macro[col].flip_bit(fault_row, fault_bit);
+            FaultStick:
+            dut.g_bank[bank].u_bank.u_sram.g_col.u_macro[col].stick_addr(fault_bit, fault_value[0]);
+            default: dut.g_bank[bank].u_bank.u_sram.g_col.u_macro[col].clear_faults();
+          endcase
+          fault_ack = 1;
+        end
+      end
+    end
+  end
+
+  task automatic fault(fault_e op, int bank, int col, int row, int bit_index, int value);
+    fault_op = op;
+    fault_bank = bank;
+    fault_col = col;
+    fault_row = row;
+    fault_bit = bit_index;
+    fault_value = value;
+    fault_req = 1;
+    wait (fault_ack);
+    fault_req = 0;
+    fault_ack = 0;
+    @(posedge clk);
+  endtask
+
+  // Port activity of each bank
+  logic [Banks-1:0] bank_read;
+  logic [Banks-1:0] bank_scan_req;
+  logic [Banks-1:0] bank_scan_grant;
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_probe
+    assign bank_read[bank] = dut.g_bank[bank].u_bank.sram_req
+        && !dut.g_bank[bank].u_bank.sram_write;
+    assign bank_scan_req[bank] = dut.scan_req[bank];
+    assign bank_scan_grant[bank] = dut.scan_grant[bank];
+  end
+
+  // Stimulus streams, two lanes per cycle
+  typedef enum int {
+    StreamOff,
+    StreamRandom,
+    StreamOneBin,
+    StreamPixels,
+    StreamStride,
+    StreamSameWord,
+    StreamBank,
+    StreamList
+  } stream_e;
+
+  stream_e  stream_mode = StreamOff;
+  int       stream_pairs = 0;
+  int       stream_half = 0;
+  int       stream_pixel = 0;
+  int       stream_word = 0;
+  int       stream_counter = 0;
+  int       stream_stride = 1;
+  int       stream_step = 0;
+  inc_req_t list_q                  [    $];
+  int       bank_pixels             [    $];
+  int       bank_words              [    $];
+  inc_req_t lane_req                [Lanes];
+  bit       lane_pending            [Lanes];
+
+  // Stream statistics
+  int       max_queue = 0;
+  bit       ready_low = 0;
+  longint   accepted = 0;
+  longint   reads = 0;
+  int       scan_wait               [Banks];
+  int       max_scan_wait = 0;
+
+  function automatic inc_req_t make_req(int half, int pixel, int word, int counter);
+    inc_req_t request = '0;
+    request.half = 1'(half);
+    request.pixel = PixelBits'(pixel);
+    request.word = WordMaxBits'(word);
+    request.counter = 2'(counter);
+    request.tag = 2'($urandom);
+    return request;
+  endfunction
+
+  function automatic int pick_half();
+    return (stream_half == 2) ? int'($urandom % 2) : stream_half;
+  endfunction
+
+  function automatic void next_pair(output inc_req_t first, output inc_req_t second,
+                                    output bit first_valid, output bit second_valid);
+    int pixel;
+    int word;
+    int index;
+    first_valid = 1;
+    second_valid = 1;
+    first = '0;
+    second = '0;
+    case (stream_mode)
+      StreamRandom: begin
+        first  = make_req(pick_half(), $urandom % Pixels, $urandom % Words, $urandom % 4);
+        second = make_req(pick_half(), $urandom % Pixels, $urandom % Words, $urandom % 4);
+      end
+      StreamOneBin: begin
+        first  = make_req(stream_half, stream_pixel, stream_word, stream_counter);
+        second = first;
+      end
+      StreamPixels: begin
+        first = make_req(stream_half, (2 * stream_step) % Pixels, stream_word, stream_counter);
+        second = make_req(stream_half, (2 * stream_step + 1) % Pixels, stream_word, stream_counter);
+      end
+      StreamStride: begin
+        first = make_req(stream_half, stream_pixel, (2 * stream_step * stream_stride) % Words,
+                         $urandom % 4);
+        second = make_req(stream_half, stream_pixel,
+                          ((2 * stream_step + 1) * stream_stride) % Words, $urandom % 4);
+      end
+      StreamSameWord: begin
+        pixel  = $urandom % Pixels;
+        word   = $urandom % Words;
+        first  = make_req(pick_half(), pixel, word, $urandom % 4);
+        second = make_req(first.half, pixel, word, $urandom % 4);
+      end
+      StreamBank: begin
+        index  = (2 * stream_step) % bank_pixels.size();
+        first  = make_req(stream_half, bank_pixels[index], bank_words[index], $urandom % 4);
+        index  = (index + 1) % bank_pixels.size();
+        second = make_req(stream_half, bank_pixels[index], bank_words[index], $urandom % 4);
+      end
+      StreamList: begin
+        first = list_q.pop_front();
+        second_valid = 0;
+      end
+      default: begin
+        first_valid  = 0;
+        second_valid = 0;
+      end
+    endcase
+    stream_step++;
+  endfunction
+
+  // Scan checking
+  bit     scan_checking = 0;
+  bit     scan_half = 0;
+  int     scan_words = 0;
+  bit     scan_bad_run = 0;
+  longint scan_clip_sum = 0;
+  bit     scan_clip_known = 1;
+  bit     scan_backpressure = 0;
+  bit     scan_stop_sent = 0;
+  bit     scan_stopped = 0;
+  int     clip_pixel_q          [$];
+  longint clip_sum_q            [$];
+  bit     clip_known_q          [$];
+
+  function automatic void check_scan_word(scan_word_t word_out);
+    int pixel = scan_words / Words;
+    int word = scan_words % Words;
+    accum_sb::word_t expected;
+    bit bad;
+    bit lost;
+    if (!scan_checking) begin
+      fail("scan word outside a scan");
+      return;
+    end
+    if (word_out.half != scan_half || word_out.pixel != PixelBits'(pixel)
+        || word_out.word != WordMaxBits'(word) || word_out.last != (word == Words - 1)) begin
+      fail($sformatf(
+           "scan order: got half %0d pixel %0d word %0d last %0d, expected %0d/%0d/%0d",
+           word_out.half,
+           word_out.pixel,
+           word_out.word,
+           word_out.last,
+           scan_half,
+           pixel,
+           word
+           ));
+    end
+    expected = sb.get(scan_half, pixel, word);
+    bad = sb.is_scan_bad(scan_half, pixel, word);
+    lost = sb.is_unknown(scan_half, pixel, word);
+    scan_bad_run |= bad;
+    if (word_out.error != (sb.error_bit[scan_half][pixel] || scan_bad_run)) begin
+      fail($sformatf(
+           "scan error flag %0d for half %0d pixel %0d word %0d",
+           word_out.error,
+           scan_half,
+           pixel,
+           word
+           ));
+    end
+    if (!bad && !lost) begin
+      for (int c = 0; c < CountersPerWord; c++) begin
+        if (word_out.count[c] != 16'(expected.count[c])) begin
+          fail($sformatf(
+               "half %0d pixel %0d word %0d counter %0d: got %0d, expected %0d",
+               scan_half,
+               pixel,
+               word,
+               c,
+               word_out.count[c],
+               expected.count[c]
+               ));
+        end
+      end
+      if (word_out.clip != ClipBits'(expected.clip)) begin
+        fail($sformatf(
+             "half %0d pixel %0d word %0d clip: got %0d, expected %0d",
+             scan_half,
+             pixel,
+             word,
+             word_out.clip,
+             expected.clip
+             ));
+      end
+    end else begin
+      scan_clip_known = 0;
+    end
+    scan_clip_sum += expected.clip;
+    sb.zero(scan_half, pixel, word);
+    scan_words++;
+    if (word == Words - 1) begin
+      clip_pixel_q.push_back(pixel);
+      clip_sum_q.push_back(scan_clip_sum);
+      clip_known_q.push_back(scan_clip_known);
+      sb.error_bit[scan_half][pixel] = 0;
+      scan_bad_run = 0;
+      scan_clip_sum = 0;
+      scan_clip_known = 1;
+    end
+  endfunction
+
+  function automatic void check_clip(clip_rpt_t report);
+    int pixel;
+    longint sum;
+    bit known;
+    if (clip_pixel_q.size() == 0) begin
+      fail($sformatf("unexpected clip report for pixel %0d", report.pixel));
+      return;
+    end
+    pixel = clip_pixel_q.pop_front();
+    sum   = clip_sum_q.pop_front();
+    known = clip_known_q.pop_front();
+    if (report.pixel != PixelBits'(pixel)) begin
+      fail($sformatf("clip report for pixel %0d, expected %0d", report.pixel, pixel));
+    end
+    if (known && report.count != ClipSumBits'(sum)) begin
+      fail($sformatf("clip report of pixel %0d: got %0d, expected %0d", pixel, report.count, sum));
+    end
+  endfunction
+
+  // ECC events seen on the log port
+  ecc_evt_t ecc_log[$];
+
+  // An event of this kind, address and slice, with the half and pixel of its row
+  function automatic bit logged(ecc_kind_e kind, int bank, int row, int slice);
+    bit half = 1'(row >> (RowBits - 1));
+    int pixel = (row >> GroupBits) & ((1 << PixelIdx) - 1);
+    foreach (ecc_log[index]) begin
+      if (ecc_log[index].kind == kind && ecc_log[index].bank == BankBits'(bank)
+          && ecc_log[index].row == RowMaxBits'(row) && ecc_log[index].slice == 2'(slice)
+          && ecc_log[index].half == half && ecc_log[index].pixel == PixelBits'(pixel))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Driver and monitor
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      $display("TB_ACCUM FAIL cycle watchdog expired at %0d cycles", cycle);
+      $fatal(1);
+    end
+    if (rst_n) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (inc_valid[lane]) begin
+          if (inc_ready[lane]) begin
+            sb.add(inc[lane].half, int'(inc[lane].pixel), int'(inc[lane].word),
+                   int'(inc[lane].counter));
+            accepted++;
+            lane_pending[lane] = 0;
+          end else begin
+            ready_low = 1;
+          end
+        end
+      end
+      for (int bank = 0; bank < Banks; bank++) begin
+        if (int'(dut.queue_count[bank]) > max_queue) max_queue = int'(dut.queue_count[bank]);
+        if (bank_read[bank]) reads++;
+        if (bank_scan_req[bank] && !bank_scan_grant[bank]) begin
+          scan_wait[bank]++;
+          if (scan_wait[bank] > max_scan_wait) max_scan_wait = scan_wait[bank];
+        end else begin
+          scan_wait[bank] = 0;
+        end
+      end
+
+      if (scan_valid && scan_stopped) fail("scan word delivered after stop");
+      if (scan_valid && scan_ready) check_scan_word(scan);
+      if (scan_cmd.stop && scan_checking) scan_stopped = 1;
+      if (clip_valid) check_clip(clip);
+      if (ecc_valid) ecc_log.push_back(ecc);
+
+      if (!lane_pending[0] && !lane_pending[1] && stream_mode != StreamOff && stream_pairs > 0)
+      begin
+        next_pair(lane_req[0], lane_req[1], lane_pending[0], lane_pending[1]);
+        stream_pairs--;
+        if (stream_mode == StreamList && list_q.size() == 0) stream_pairs = 0;
+      end
+      inc_valid <= {lane_pending[1], lane_pending[0]};
+      inc <= {lane_req[1], lane_req[0]};
+      scan_ready <= scan_backpressure ? ($urandom % 2 == 0) : 1'b1;
+    end
+  end
+
+  // Sequences
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_stream_done();
+    int waited = 0;
+    while (stream_pairs > 0 || lane_pending[0] || lane_pending[1]) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 4 * WaitLimit) begin
+        $display("TB_ACCUM FAIL watchdog: stream did not finish");
+        $fatal(1);
+      end
+    end
+    stream_mode = StreamOff;
+    @(posedge clk);
+  endtask
+
+  task automatic reset_stats();
+    max_queue = 0;
+    ready_low = 0;
+    reads = 0;
+    max_scan_wait = 0;
+  endtask
+
+  task automatic run_stream(stream_e mode, int pairs);
+    stream_step  = 0;
+    stream_pairs = pairs;
+    stream_mode  = mode;
+    wait_stream_done();
+  endtask
+
+  task automatic drain_halves(logic [1:0] halves);
+    int waited = 0;
+    drain <= halves;
+    wait_cycles(2);
+    while ((busy & halves) != 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > WaitLimit) begin
+        $display("TB_ACCUM FAIL watchdog: drain did not finish");
+        $fatal(1);
+      end
+    end
+    drain <= '0;
+    @(posedge clk);
+  endtask
+
+  task automatic clear_halves(logic [1:0] halves, output int cycles);
+    clear_cmd <= '{start: 1'b1, halves: halves};
+    @(posedge clk);
+    clear_cmd <= '0;
+    cycles = 1;
+    @(posedge clk);
+    while (clear_busy) begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > WaitLimit) begin
+        $display("TB_ACCUM FAIL watchdog: clear did not finish");
+        $fatal(1);
+      end
+    end
+    for (int half = 0; half < 2; half++) begin
+      if (halves[half]) sb.clear_half(1'(half), Pixels, Words);
+    end
+  endtask
+
+  // Scan a half and check every word; stop_after >= 0 stops after that many words
+  task automatic run_scan(bit half, bit backpressure, int stop_after, output int cycles);
+    scan_half = half;
+    scan_words = 0;
+    scan_bad_run = 0;
+    scan_clip_sum = 0;
+    scan_clip_known = 1;
+    scan_stopped = 0;
+    scan_stop_sent = 0;
+    scan_checking = 1;
+    scan_backpressure = backpressure;
+    scan_cmd <= '{start: 1'b1, half: half, stop: 1'b0};
+    @(posedge clk);
+    scan_cmd <= '0;
+    cycles = 1;
+    @(posedge clk);
+    while (scan_busy) begin
+      if (stop_after >= 0 && scan_words >= stop_after && !scan_stop_sent) begin
+        scan_cmd <= '{start: 1'b0, half: 1'b0, stop: 1'b1};
+        scan_stop_sent = 1;
+      end else begin
+        scan_cmd <= '0;
+      end
+      @(posedge clk);
+      cycles++;
+      if (cycles > WaitLimit * 4) begin
+        $display("TB_ACCUM FAIL watchdog: scan did not finish");
+        $fatal(1);
+      end
+    end
+    scan_cmd <= '0;
+    wait_cycles(4);
+    scan_backpressure = 0;
+    if (stop_after < 0 && scan_words != Pixels * Words) begin
+      fail($sformatf("scan delivered %0d words, expected %0d", scan_words, Pixels * Words));
+    end
+    if (clip_pixel_q.size() != 0) fail($sformatf("%0d clip reports missing", clip_pixel_q.size()));
+    clip_pixel_q.delete();
+    clip_sum_q.delete();
+    clip_known_q.delete();
+    // Whatever a stopped scan did not deliver it still cleared
+    if (stop_after >= 0) sb.clear_half(half, Pixels, Words);
+    scan_checking = 0;
+    scan_stopped  = 0;
+  endtask
+
+  task automatic maint_access(bit write, bit raw, int bank, int row, logic [MaintDataBits-1:0] data,
+                              logic [MaintSlicesMax-1:0][7:0] check, output maint_rsp_t rsp);
+    int waited = 0;
+    maint_valid <= 1'b1;
+    maint_req <= '{
+        write: write,
+        raw: raw,
+        bank: BankBits'(bank),
+        row: RowMaxBits'(row),
+        data: data,
+        check: check
+    };
+    do begin
+      @(posedge clk);
+    end while (!maint_ready);
+    maint_valid <= 1'b0;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited > WaitLimit) begin
+        $display("TB_ACCUM FAIL watchdog: maintenance response missing");
+        $fatal(1);
+      end
+    end while (!maint_rsp_valid);
+    rsp = maint_rsp;
+  endtask
+
+  task automatic maint_write_word(int bank, int row, logic [MaintDataBits-1:0] data);
+    maint_rsp_t rsp;
+    maint_access(1, 0, bank, row, data, '0, rsp);
+  endtask
+
+  function automatic void report(string name, int errors_before, string detail);
+    $display("%-26s %s  %s", name, (errors == errors_before) ? "PASS" : "FAIL", detail);
+  endfunction
+
+  function automatic string yes_no(bit value);
+    string text = value ? "yes" : "no";
+    return text;
+  endfunction
+
+  function automatic string stream_note();
+    return $sformatf("max queue %0d, ready low %s", max_queue, yes_no(ready_low));
+  endfunction
+
+  // Tests
+  task automatic test_clear_after_reset();
+    int first_error = errors;
+    int clear_cycles;
+    int scan0;
+    int scan1;
+    accum_stat_t stat_before;
+    clear_halves(2'b11, clear_cycles);
+    if (clear_cycles > 2 * RowsPerHalf + 4) begin
+      fail($sformatf(
+           "clearing both halves took %0d cycles, limit %0d", clear_cycles, 2 * RowsPerHalf + 4));
+    end
+    stat_before = stat;
+    run_scan(0, 0, -1, scan0);
+    run_scan(1, 0, -1, scan1);
+    if (stat != stat_before) fail("ECC events on freshly cleared halves");
+    if (scan0 > Pixels * Words + 32) begin
+      fail($sformatf("scan of %0d words took %0d cycles", Pixels * Words, scan0));
+    end
+    report("clear after reset", first_error, $sformatf(
+           "clear %0d cycles, scan %0d and %0d cycles for %0d words",
+           clear_cycles,
+           scan0,
+           scan1,
+           Pixels * Words
+           ));
+  endtask
+
+  task automatic test_random();
+    int first_error = errors;
+    int scan_cycles;
+    reset_stats();
+    stream_half = 2;
+    run_stream(StreamRandom, 8000);
+    drain_halves(2'b11);
+    report("random traffic", first_error, stream_note());
+    run_scan(0, 0, -1, scan_cycles);
+    run_scan(1, 1, -1, scan_cycles);
+    report("random traffic scans", first_error, "half 1 with random scan_ready");
+  endtask
+
+  task automatic structured(string name, stream_e mode, int pairs, bit half);
+    int first_error = errors;
+    int scan_cycles;
+    longint stream_reads;
+    reset_stats();
+    stream_half = half;
+    run_stream(mode, pairs);
+    drain_halves(2'b11);
+    stream_reads = reads;
+    if (ready_low) fail($sformatf("%s: a lane saw ready low", name));
+    run_scan(half, 0, -1, scan_cycles);
+    report(name, first_error, $sformatf(
+           "%s, %0d SRAM reads for %0d pairs", stream_note(), stream_reads, pairs));
+  endtask
+
+  task automatic test_one_bin();
+    stream_pixel = Pixels - 3;
+    stream_word = Words / 2 + 1;
+    stream_counter = 2;
+    structured("every event in one bin", StreamOneBin, 3000, 0);
+  endtask
+
+  task automatic test_strides();
+    int first_error = errors;
+    int scan_cycles;
+    int worst = 0;
+    string low_strides = "";
+    stream_half = 1;
+    for (int stride = 1; stride <= 64; stride++) begin
+      reset_stats();
+      stream_pixel  = stride % Pixels;
+      stream_stride = stride;
+      run_stream(StreamStride, 200);
+      if (max_queue > worst) worst = max_queue;
+      if (ready_low) low_strides = {low_strides, $sformatf(" %0d", stride)};
+    end
+    drain_halves(2'b11);
+    if (low_strides != "") fail($sformatf("ready low at strides%s", low_strides));
+    run_scan(1, 0, -1, scan_cycles);
+    report("word strides 1 to 64", first_error, $sformatf(
+           "max queue %0d, ready low %s", worst, yes_no(low_strides != "")));
+  endtask
+
+  // Counters saturate and the clip count takes the rest; one word starts near clip saturation
+  task automatic test_saturation();
+    int first_error = errors;
+    int scan_cycles;
+    int max_count = (1 << CounterBits) - 1;
+    accum_sb::word_t preset;
+    int pixel = 1;
+    int word = Words - 2;
+    reset_stats();
+    stream_half = 1;
+    stream_pixel = 2;
+    stream_word = 7;
+    stream_counter = 3;
+    run_stream(StreamOneBin, max_count / 2 + 700);
+
+    // Same word, two counters
+    stream_word = 8;
+    stream_mode = StreamList;
+    for (int event_index = 0; event_index < 2 * max_count + 300; event_index++) begin
+      list_q.push_back(make_req(1, 2, 8, event_index % 2));
+    end
+    run_stream(StreamList, 1 << 30);
+
+    // Clip count at its maximum
+    foreach (preset.count[c]) preset.count[c] = max_count - c;
+    preset.clip = (1 << ClipBits) - 3;
+    maint_write_word(tb_bank(pixel, word), tb_row(1, pixel, word), pack_word(preset));
+    sb.set(1, pixel, word, preset);
+    for (int event_index = 0; event_index < 12; event_index++) begin
+      list_q.push_back(make_req(1, pixel, word, event_index % 4));
+    end
+    run_stream(StreamList, 1 << 30);
+    drain_halves(2'b11);
+    if (sb.get(1, pixel, word).clip != (1 << ClipBits) - 1) fail("scoreboard clip not saturated");
+    run_scan(1, 0, -1, scan_cycles);
+    report("saturation and clip", first_error, $sformatf(
+           "counter max %0d, clip max %0d", max_count, (1 << ClipBits) - 1));
+  endtask
+
+  // The scan of one half under full traffic into the other
+  task automatic test_scan_under_traffic();
+    int first_error = errors;
+    int scan_cycles;
+    int hostile_cycles;
+    int random_wait;
+    string note;
+    stream_half = 1;
+    run_stream(StreamRandom, 4000);
+    drain_halves(2'b11);
+
+    // Random traffic into half 0, consumer always ready
+    reset_stats();
+    stream_half  = 0;
+    stream_step  = 0;
+    stream_pairs = 1 << 30;
+    stream_mode  = StreamRandom;
+    run_scan(1, 0, -1, scan_cycles);
+    stream_pairs = 0;
+    wait_stream_done();
+    random_wait = max_scan_wait;
+    note = $sformatf(
+        "under random traffic: scan %0d cycles, max slot wait %0d, %s",
+        scan_cycles,
+        random_wait,
+        stream_note()
+    );
+
+    // Refill, then a stream that keeps bank 0 saturated, consumer with backpressure
+    stream_half = 1;
+    run_stream(StreamRandom, 4000);
+    drain_halves(2'b10);
+    reset_stats();
+    bank_pixels.delete();
+    bank_words.delete();
+    for (int pixel = 0; pixel < Pixels; pixel++) begin
+      for (int group = 0; group < Words / 8; group++) begin
+        bank_pixels.push_back(pixel);
+        bank_words.push_back(group * 8 + (0 ^ tb_bank(pixel, group * 8)));
+      end
+    end
+    stream_half  = 0;
+    stream_step  = 0;
+    stream_pairs = 1 << 30;
+    stream_mode  = StreamBank;
+    run_scan(1, 1, -1, hostile_cycles);
+    stream_pairs = 0;
+    wait_stream_done();
+    if (max_scan_wait > SlotPeriod) begin
+      fail($sformatf("scan waited %0d cycles for a bank slot", max_scan_wait));
+    end
+    if (random_wait > SlotPeriod) begin
+      fail($sformatf("scan waited %0d cycles for a bank slot", random_wait));
+    end
+    drain_halves(2'b11);
+    run_scan(0, 0, -1, scan_cycles);
+    report("scan under traffic", first_error, $sformatf(
+           "%s; one-bank stream: scan %0d cycles, max slot wait %0d, ready low %s",
+           note,
+           hostile_cycles,
+           max_scan_wait,
+           yes_no(
+               ready_low
+           )
+           ));
+  endtask
+
+  task automatic test_scan_stop();
+    int first_error = errors;
+    int scan_cycles;
+    int delivered;
+    stream_half = 0;
+    run_stream(StreamRandom, 3000);
+    drain_halves(2'b11);
+    run_scan(0, 1, 3 * Words + 5, scan_cycles);
+    delivered = scan_words;
+    run_scan(0, 0, -1, scan_cycles);
+    report("scan stop", first_error, $sformatf(
+           "%0d words delivered before the stop, half cleared", delivered));
+  endtask
+
+  task automatic test_clear_engine();
+    int first_error = errors;
+    int clear_cycles;
+    int scan_cycles;
+    stream_half = 2;
+    run_stream(StreamRandom, 3000);
+    drain_halves(2'b11);
+    clear_halves(2'b01, clear_cycles);
+    if (clear_cycles > RowsPerHalf + 4) begin
+      fail($sformatf("clearing one half took %0d cycles", clear_cycles));
+    end
+    run_scan(0, 0, -1, scan_cycles);
+    run_scan(1, 0, -1, scan_cycles);
+    report("clear engine", first_error, $sformatf("one half in %0d cycles", clear_cycles));
+  endtask
+
+  // Fill some pixels of a half so that every word holds counts
+  task automatic fill_pixels(bit half, int pixels);
+    for (int pixel = 0; pixel < pixels; pixel++) begin
+      for (int word = 0; word < Words; word++) begin
+        for (int count = 0; count < 1 + (word % 5); count++) begin
+          list_q.push_back(make_req(half, pixel, word, (word + count) % 4));
+        end
+      end
+    end
+    run_stream(StreamList, 1 << 30);
+    drain_halves(2'b11);
+  endtask
+
+  // One single-bit flip in every bit position of a stored word, each in its own word
+  task automatic single_bit_round(bit half, bit through_rmw, output int expected);
+    int positions = Slices * MacroWidth;
+    int pixel;
+    int word;
+    expected = 0;
+    fill_pixels(half, (positions + Words - 1) / Words);
+    for (int position = 0; position < positions; position++) begin
+      pixel = position / Words;
+      word  = position % Words;
+      fault(FaultFlip, tb_bank(pixel, word), position / MacroWidth, tb_row(half, pixel, word),
+            position % MacroWidth, 0);
+      if (position % MacroWidth < SliceData + SliceCheck) expected++;
+    end
+    if (through_rmw) begin
+      for (int position = 0; position < positions; position++) begin
+        list_q.push_back(make_req(half, position / Words, position % Words, position % 4));
+      end
+      run_stream(StreamList, 1 << 30);
+      drain_halves(2'b11);
+    end
+  endtask
+
+  task automatic test_single_bit();
+    int first_error = errors;
+    int expected;
+    int scan_cycles;
+    accum_stat_t start;
+    accum_stat_t after_rmw;
+    start = stat;
+    single_bit_round(0, 1, expected);
+    wait_cycles(4);
+    after_rmw = stat;
+    if (after_rmw.corrected - start.corrected != expected) begin
+      fail($sformatf(
+           "read-modify-write corrected %0d words, expected %0d",
+           after_rmw.corrected - start.corrected,
+           expected
+           ));
+    end
+    run_scan(0, 0, -1, scan_cycles);
+    if (stat.corrected != after_rmw.corrected) fail("corrected words were not written back");
+    if (stat.uncorrectable != start.uncorrectable) fail("single flips counted as uncorrectable");
+    report("single-bit, accumulation", first_error, $sformatf(
+           "%0d bit positions, %0d corrected", Slices * MacroWidth, expected));
+
+    first_error = errors;
+    start = stat;
+    single_bit_round(1, 0, expected);
+    run_scan(1, 0, -1, scan_cycles);
+    if (stat.corrected - start.corrected != expected) begin
+      fail($sformatf(
+           "scan corrected %0d words, expected %0d", stat.corrected - start.corrected, expected));
+    end
+    if (stat.uncorrectable != start.uncorrectable) fail("single flips counted as uncorrectable");
+    report("single-bit, scan", first_error, $sformatf(
+           "%0d bit positions, %0d corrected", Slices * MacroWidth, expected));
+  endtask
+
+  task automatic test_double_bit();
+    int first_error = errors;
+    int scan_cycles;
+    accum_stat_t start;
+    int rmw_pixel = 1;
+    int rmw_word = 5;
+    int scan_pixel = 2;
+    int scan_word = 10;
+    int last_slice = Slices - 1;
+    bit found;
+    fill_pixels(0, 3);
+    start = stat;
+    ecc_log.delete();
+
+    // Met by an increment: the pixel is flagged for the whole scan
+    fault(FaultFlip, tb_bank(rmw_pixel, rmw_word), 0, tb_row(0, rmw_pixel, rmw_word), 0, 0);
+    fault(FaultFlip, tb_bank(rmw_pixel, rmw_word), 0, tb_row(0, rmw_pixel, rmw_word), 1, 0);
+    list_q.push_back(make_req(0, rmw_pixel, rmw_word, 3));
+    run_stream(StreamList, 1 << 30);
+    drain_halves(2'b11);
+    sb.unknown[accum_sb::key(0, rmw_pixel, rmw_word)] = 1;
+    sb.error_bit[0][rmw_pixel] = 1;
+    found = logged(EccDouble, tb_bank(rmw_pixel, rmw_word), tb_row(0, rmw_pixel, rmw_word), 0);
+    if (!found) fail("double-bit error met by an increment was not logged");
+
+    // Met only by the scan: flagged from that word on
+    fault(FaultFlip, tb_bank(scan_pixel, scan_word), last_slice, tb_row(0, scan_pixel, scan_word),
+          0, 0);
+    fault(FaultFlip, tb_bank(scan_pixel, scan_word), last_slice, tb_row(0, scan_pixel, scan_word),
+          2, 0);
+    sb.scan_bad[accum_sb::key(0, scan_pixel, scan_word)] = 1;
+    run_scan(0, 0, -1, scan_cycles);
+    if (stat.uncorrectable - start.uncorrectable != 2) begin
+      fail($sformatf(
+           "%0d uncorrectable words counted, expected 2", stat.uncorrectable - start.uncorrectable
+           ));
+    end
+
+    // Written back with a fresh code, so reported once; the error bits are gone
+    start = stat;
+    run_scan(0, 0, -1, scan_cycles);
+    if (stat != start) fail("a double-bit error was reported twice");
+    report("double-bit", first_error, "pixel flagged in the scan, reported once");
+  endtask
+
+  // A stuck address bit in one macro makes a word read from another row
+  task automatic test_stuck_address();
+    int first_error = errors;
+    int combos = 0;
+    int scan_cycles;
+    int bank;
+    int row;
+    int other;
+    int pixel;
+    int word;
+    bit half;
+    bit found;
+    for (int slice = 0; slice < Slices; slice++) begin
+      for (int address_bit = 0; address_bit < RowBits; address_bit++) begin
+        bank  = (slice + address_bit) % Banks;
+        row   = (((slice * RowBits + address_bit) * 37) % RowsPerHalf) & ~(1 << address_bit);
+        other = row | (1 << address_bit);
+        tb_word_at(bank, row, half, pixel, word);
+        ecc_log.delete();
+        fault(FaultStick, bank, slice, 0, address_bit, 1);
+        list_q.push_back(make_req(half, pixel, word, 0));
+        run_stream(StreamList, 1 << 30);
+        drain_halves(2'b11);
+        wait_cycles(4);
+        fault(FaultRelease, bank, slice, 0, 0, 0);
+        found = logged(EccAddress, bank, row, slice);
+        if (!found) begin
+          fail($sformatf(
+               "stuck address bit %0d in bank %0d column %0d not reported", address_bit, bank, slice
+               ));
+        end
+
+        // Put both rows back as clean zero words
+        maint_write_word(bank, row, '0);
+        maint_write_word(bank, other, '0);
+        sb.zero(half, pixel, word);
+        sb.error_bit[half][pixel] = 1;
+        tb_word_at(bank, other, half, pixel, word);
+        sb.zero(half, pixel, word);
+        combos++;
+      end
+    end
+    run_scan(0, 0, -1, scan_cycles);
+    run_scan(1, 0, -1, scan_cycles);
+    report("stuck address bits", first_error, $sformatf(
+           "%0d bits over %0d columns, address errors", combos, Slices));
+  endtask
+
+  task automatic test_maintenance();
+    int first_error = errors;
+    int bank = 3;
+    int row = RowsPerHalf + 5;
+    int fold = (bank << RowBits) | row;
+    int scan_cycles;
+    int pixel;
+    int word;
+    bit half;
+    logic [MaintDataBits-1:0] data;
+    logic [MaintDataBits-1:0] flipped;
+    logic [MaintSlicesMax-1:0][7:0] check;
+    maint_rsp_t rsp;
+    accum_sb::word_t value;
+
+    data = '0;
+    for (int i = 0; i < DataBits; i++) data[i] = 1'($urandom);
+    for (int slice = 0; slice < Slices; slice++) begin
+      check[slice] = 8'(tb_check(slice_of(data, slice), fold));
+    end
+
+    // Normal write and read back
+    maint_access(1, 0, bank, row, data, '0, rsp);
+    maint_access(0, 0, bank, row, '0, '0, rsp);
+    if (rsp.data != data) fail("maintenance read does not return the written data");
+    for (int slice = 0; slice < Slices; slice++) begin
+      if (rsp.check[slice] != check[slice]) begin
+        fail($sformatf(
+             "slice %0d stored check %0h, expected %0h", slice, rsp.check[slice], check[slice]));
+      end
+    end
+    if (rsp.syndrome != '0 || rsp.corrected != '0 || rsp.uncorrectable != '0 || rsp.address != '0)
+      fail("clean word read with flags");
+
+    // Raw write with one check bit wrong
+    maint_access(1, 1, bank, row, data, check ^ 24'h000004, rsp);
+    maint_access(0, 0, bank, row, '0, '0, rsp);
+    if (rsp.data != data || rsp.corrected != 3'b001 || rsp.syndrome[0] != 8'h04)
+      fail("check-bit error not corrected");
+
+    // Raw write with one data bit of the last slice wrong
+    flipped = data;
+    flipped[(Slices-1)*SliceData+3] = !flipped[(Slices-1)*SliceData+3];
+    maint_access(1, 1, bank, row, flipped, check, rsp);
+    maint_access(0, 0, bank, row, '0, '0, rsp);
+    if (rsp.data != data || rsp.corrected[Slices-1] != 1'b1
+        || rsp.syndrome[Slices-1] != 8'(hsiao_columns[3]))
+      fail("data-bit error not corrected");
+
+    // Two data bits wrong
+    flipped = data ^ 80'h3;
+    maint_access(1, 1, bank, row, flipped, check, rsp);
+    maint_access(0, 0, bank, row, '0, '0, rsp);
+    if (rsp.uncorrectable[0] != 1'b1 || rsp.corrected[0] || rsp.address[0])
+      fail("double-bit error not flagged");
+
+    // Code written for another address
+    for (int slice = 0; slice < Slices; slice++) begin
+      check[slice] = 8'(tb_check(slice_of(data, slice), fold ^ (1 << (slice + 1))));
+    end
+    maint_access(1, 1, bank, row, data, check, rsp);
+    maint_access(0, 0, bank, row, '0, '0, rsp);
+    if (rsp.address != MaintSlicesMax'((1 << Slices) - 1)) fail("address error not flagged");
+    maint_write_word(bank, row, '0);
+
+    // A read of a word held in the pipeline sees its newest value
+    pixel = 4;
+    word  = 9;
+    for (int event_index = 0; event_index < 5; event_index++) begin
+      list_q.push_back(make_req(0, pixel, word, event_index % 4));
+    end
+    run_stream(StreamList, 1 << 30);
+    wait_cycles(8);
+    maint_access(0, 0, tb_bank(pixel, word), tb_row(0, pixel, word), '0, '0, rsp);
+    value = sb.get(0, pixel, word);
+    if (rsp.data != pack_word(value)) fail("maintenance read missed the held value");
+    drain_halves(2'b11);
+    tb_word_at(bank, row, half, pixel, word);
+    sb.zero(half, pixel, word);
+    run_scan(0, 0, -1, scan_cycles);
+    run_scan(1, 0, -1, scan_cycles);
+    report("maintenance", first_error, "normal and raw writes, reads with flags");
+  endtask
+
+  task automatic test_injection();
+    int first_error = errors;
+    int scan_cycles;
+    int pixel = 6;
+    int word = 20;
+    int bank = tb_bank(pixel, word);
+    int row = tb_row(1, pixel, word);
+    int other_row = row ^ 1;
+    int other_pixel;
+    int other_word;
+    bit other_half;
+    int pulses;
+    bit found;
+    accum_stat_t start;
+
+    // A data-bit flip on the write-back of an increment
+    list_q.push_back(make_req(1, pixel, word, 1));
+    run_stream(StreamList, 1 << 30);
+    wait_cycles(8);
+    inject <= '{
+        arm: 1'b1,
+        bank: BankBits'(bank),
+        row: RowMaxBits'(row),
+        slice: 2'(Slices - 1),
+        flip: MacroWidth'(1) << 2,
+        fold_flip: '0
+    };
+    drain <= 2'b11;
+    pulses = 0;
+    for (int wait_index = 0; wait_index < 40; wait_index++) begin
+      @(posedge clk);
+      if (inject_done) begin
+        pulses++;
+        inject <= '0;
+      end
+    end
+    drain  <= '0;
+    inject <= '0;
+    if (pulses != 1) fail($sformatf("injection on a write-back pulsed %0d times", pulses));
+
+    // A folded-address flip on a maintenance write
+    inject <= '{
+        arm: 1'b1,
+        bank: BankBits'(bank),
+        row: RowMaxBits'(other_row),
+        slice: 2'd0,
+        flip: '0,
+        fold_flip: (RowMaxBits + BankBits)'(1) << 4
+    };
+    @(posedge clk);
+    pulses = 0;
+    fork
+      maint_write_word(bank, other_row, '0);
+      for (int wait_index = 0; wait_index < 40; wait_index++) begin
+        @(posedge clk);
+        if (inject_done) begin
+          pulses++;
+          inject <= '0;
+        end
+      end
+    join
+    inject <= '0;
+    if (pulses != 1) fail($sformatf("injection on a maintenance write pulsed %0d times", pulses));
+    tb_word_at(bank, other_row, other_half, other_pixel, other_word);
+    sb.zero(other_half, other_pixel, other_word);
+    sb.scan_bad[accum_sb::key(other_half, other_pixel, other_word)] = 1;
+
+    // The scan corrects the first and flags the second
+    start = stat;
+    ecc_log.delete();
+    run_scan(1, 0, -1, scan_cycles);
+    if (stat.corrected - start.corrected != 1 || stat.uncorrectable - start.uncorrectable != 1)
+    begin
+      fail($sformatf(
+           "scan counted %0d corrected and %0d uncorrectable, expected 1 and 1",
+           stat.corrected - start.corrected,
+           stat.uncorrectable - start.uncorrectable
+           ));
+    end
+    found = logged(EccAddress, bank, other_row, 0);
+    if (!found) fail("folded-address injection not reported as an address error");
+    report("injection", first_error, "data flip corrected, folded-address flip reported");
+  endtask
+
+  initial begin
+    int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    sb = new(CounterBits);
+    foreach (hsiao_columns[index]) hsiao_columns[index] = tb_column(index);
+    $display("tb_accum build %0d, seed %0d: %0d pixels, %0d words, %0d-bit counters", Build, seed,
+             Pixels, Words, CounterBits);
+    $display("  %0d slices of %0d data and %0d check bits", Slices, SliceData, SliceCheck);
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    wait_cycles(2);
+
+    test_clear_after_reset();
+    test_random();
+    test_one_bin();
+    stream_word = 9;
+    stream_counter = 1;
+    structured("every pixel in one bin", StreamPixels, 4000, 1);
+    stream_pixel  = 3;
+    stream_stride = 1;
+    structured("one pixel over all bins", StreamStride, 4000, 0);
+    test_strides();
+    structured("same word on both lanes", StreamSameWord, 4000, 0);
+    test_saturation();
+    test_scan_under_traffic();
+    test_scan_stop();
+    test_clear_engine();
+    test_single_bit();
+    test_double_bit();
+    test_stuck_address();
+    test_maintenance();
+    test_injection();
+
+    if (errors == 0) begin
+      $display("TB_ACCUM PASS build %0d, %0d cycles, %0d increments", Build, cycle, accepted);
+      $finish;
+    end else begin
+      $display("TB_ACCUM FAIL build %0d, %0d errors", Build, errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

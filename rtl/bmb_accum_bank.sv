@@ -1,0 +1,607 @@
+// One histogram bank: the request queue, the read-modify-write pipeline and the arbiter of
+// the bank's one SRAM port. A request for a word that is already in flight never reads the
+// SRAM. It merges into the stage that holds the word, so each word sits in at most one
+// stage. The hold stage keeps the newest value of its word and writes it back only when a
+// different word arrives, when its half is drained or when a maintenance access wants it.
+module bmb_accum_bank
+  import bmb_pkg::*;
+#(
+    parameter bmb_cfg_t Cfg = CfgDefault,
+    parameter int unsigned Bank = 0,
+    parameter int unsigned QueueDepth = 8,
+    localparam int unsigned RowBits = row_bits(Cfg),
+    localparam int unsigned FoldBits = fold_bits(Cfg),
+    localparam int unsigned DataBits = data_bits(Cfg),
+    localparam int unsigned Slices = hist_slices(Cfg),
+    localparam int unsigned SliceCheck = hist_slice_check_bits(Cfg),
+    localparam int unsigned CountBits = clog2(QueueDepth + 1),
+    localparam int unsigned IncBits = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Increment requests, up to two per cycle
+    input  logic [          1:0]                                   push_valid_i,
+    input  logic [          1:0][        RowBits-1:0]              push_row_i,
+    input  logic [          1:0][CountersPerWord-1:0][IncBits-1:0] push_inc_i,
+    output logic [CountBits-1:0]                                   queue_count_o,
+
+    // Port schedule and drain
+    input  logic       scan_slot_i,
+    input  logic       read_block_i,
+    input  logic [1:0] drain_i,
+    output logic [1:0] busy_o,
+
+    // Scan engine
+    input  logic                scan_req_i,
+    input  logic                scan_write_i,
+    input  logic [ RowBits-1:0] scan_row_i,
+    input  logic                scan_tag_i,
+    output logic                scan_grant_o,
+    output logic                scan_ret_valid_o,
+    output logic                scan_ret_tag_o,
+    output logic [DataBits-1:0] scan_ret_data_o,
+    output logic                scan_ret_error_o,
+
+    // Clear engine
+    input  logic               clear_req_i,
+    input  logic [RowBits-1:0] clear_row_i,
+    output logic               clear_grant_o,
+
+    // Maintenance
+    input  logic                                maint_req_i,
+    input  logic                                maint_write_i,
+    input  logic                                maint_raw_i,
+    input  logic [ RowBits-1:0]                 maint_row_i,
+    input  logic [DataBits-1:0]                 maint_data_i,
+    input  logic [  Slices-1:0][SliceCheck-1:0] maint_check_i,
+    output logic                                maint_grant_o,
+    output logic                                maint_ret_valid_o,
+    output logic [DataBits-1:0]                 maint_ret_data_o,
+    output logic [  Slices-1:0][SliceCheck-1:0] maint_ret_check_o,
+    output logic [  Slices-1:0][SliceCheck-1:0] maint_ret_syndrome_o,
+    output logic [  Slices-1:0]                 maint_ret_corrected_o,
+    output logic [  Slices-1:0]                 maint_ret_uncorrectable_o,
+    output logic [  Slices-1:0]                 maint_ret_address_o,
+
+    // Error injection on the next write to one row of this bank
+    input  logic                  inject_enable_i,
+    input  logic [   RowBits-1:0] inject_row_i,
+    input  logic [           1:0] inject_slice_i,
+    input  logic [MacroWidth-1:0] inject_flip_i,
+    input  logic [  FoldBits-1:0] inject_fold_flip_i,
+    output logic                  inject_hit_o,
+
+    // ECC result of the word leaving the correct stage
+    output logic     ecc_valid_o,
+    output ecc_evt_t ecc_o,
+    output logic     ecc_rmw_o
+);
+
+  localparam int unsigned CounterBits = Cfg.CounterBits;
+  localparam int unsigned SliceData = hist_slice_data_bits(Cfg);
+  localparam int unsigned PadBits = Slices * SliceData;
+  localparam int unsigned PhysBits = Slices * MacroWidth;
+  localparam int unsigned PtrBits = clog2(QueueDepth);
+  localparam int unsigned PixelIdxBits = pixel_idx_bits(Cfg);
+  localparam int unsigned ClipLsb = CountersPerWord * CounterBits;
+  // A word collects at most one request per cycle in each of its four stages
+  localparam int unsigned DeltaBits = 4;
+  localparam int unsigned OverBits = DeltaBits + 2;
+  localparam logic [CounterBits:0] CounterMax = {1'b0, {CounterBits{1'b1}}};
+  localparam logic [ClipBits:0] ClipMax = {1'b0, {ClipBits{1'b1}}};
+  localparam logic [BankBits-1:0] BankIndex = BankBits'(Bank);
+
+  typedef enum logic [1:0] {
+    KindRmw   = 2'd0,
+    KindScan  = 2'd1,
+    KindMaint = 2'd2
+  } kind_e;
+
+  typedef logic [CountersPerWord-1:0][DeltaBits-1:0] delta_t;
+
+  typedef struct packed {
+    logic [RowBits-1:0] row;
+    logic [CountersPerWord-1:0][IncBits-1:0] inc;
+  } entry_t;
+
+  function automatic delta_t widen(logic [CountersPerWord-1:0][IncBits-1:0] inc);
+    delta_t delta;
+    for (int c = 0; c < CountersPerWord; c++) begin
+      delta[c] = DeltaBits'(inc[c]);
+    end
+    return delta;
+  endfunction
+
+  function automatic delta_t add_delta(delta_t a, delta_t b);
+    delta_t sum;
+    for (int c = 0; c < CountersPerWord; c++) begin
+      sum[c] = a[c] + b[c];
+    end
+    return sum;
+  endfunction
+
+  // Saturating add of four counters. What saturation throws away goes to the clip count.
+  function automatic logic [DataBits-1:0] add_saturating(logic [DataBits-1:0] word, delta_t delta);
+    logic [DataBits-1:0] result;
+    logic [CounterBits:0] sum;
+    logic [OverBits-1:0] over;
+    logic [ClipBits:0] clip;
+    result = word;
+    over   = '0;
+    for (int c = 0; c < CountersPerWord; c++) begin
+      sum = {1'b0, word[c*CounterBits+:CounterBits]} + (CounterBits + 1)'(delta[c]);
+      if (sum > CounterMax) begin
+        result[c*CounterBits+:CounterBits] = CounterMax[CounterBits-1:0];
+        over = over + OverBits'(sum - CounterMax);
+      end else begin
+        result[c*CounterBits+:CounterBits] = sum[CounterBits-1:0];
+      end
+    end
+    clip = {1'b0, word[ClipLsb+:ClipBits]} + (ClipBits + 1)'(over);
+    result[ClipLsb+:ClipBits] = (clip > ClipMax) ? ClipMax[ClipBits-1:0] : clip[ClipBits-1:0];
+    return result;
+  endfunction
+
+  // Request queue
+  entry_t                  queue_q       [QueueDepth];
+  logic   [QueueDepth-1:0] entry_valid_q;
+  logic   [   PtrBits-1:0] read_ptr_q;
+  logic   [   PtrBits-1:0] write_ptr_q;
+  logic   [ CountBits-1:0] count_q;
+  entry_t                  head;
+  logic                    head_valid;
+  logic                    pop;
+  entry_t                  push_first;
+  entry_t                  push_second;
+
+  assign head = queue_q[read_ptr_q];
+  assign head_valid = entry_valid_q[read_ptr_q];
+  assign queue_count_o = count_q;
+
+  always_comb begin
+    push_first.row  = push_valid_i[0] ? push_row_i[0] : push_row_i[1];
+    push_first.inc  = push_valid_i[0] ? push_inc_i[0] : push_inc_i[1];
+    push_second.row = push_row_i[1];
+    push_second.inc = push_inc_i[1];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|push_valid_i) begin
+      queue_q[write_ptr_q] <= push_first;
+    end
+    if (&push_valid_i) begin
+      queue_q[write_ptr_q+PtrBits'(1)] <= push_second;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= '0;
+      read_ptr_q <= '0;
+      write_ptr_q <= '0;
+      count_q <= '0;
+    end else begin
+      if (pop) begin
+        entry_valid_q[read_ptr_q] <= 1'b0;
+        read_ptr_q <= read_ptr_q + PtrBits'(1);
+      end
+      if (|push_valid_i) begin
+        entry_valid_q[write_ptr_q] <= 1'b1;
+      end
+      if (&push_valid_i) begin
+        entry_valid_q[write_ptr_q+PtrBits'(1)] <= 1'b1;
+      end
+      write_ptr_q <= write_ptr_q + PtrBits'(push_valid_i[0]) + PtrBits'(push_valid_i[1]);
+      count_q <= count_q + CountBits'(push_valid_i[0]) + CountBits'(push_valid_i[1])
+          - CountBits'(pop);
+    end
+  end
+
+  // Pipeline stages after the read
+  logic                                  read1_valid_q;
+  kind_e                                 read1_kind_q;
+  logic   [ RowBits-1:0]                 read1_row_q;
+  delta_t                                read1_delta_q;
+  logic                                  read1_tag_q;
+
+  logic                                  syn_valid_q;
+  kind_e                                 syn_kind_q;
+  logic   [ RowBits-1:0]                 syn_row_q;
+  delta_t                                syn_delta_q;
+  logic                                  syn_tag_q;
+  logic   [  Slices-1:0][ SliceData-1:0] syn_data_q;
+  logic   [  Slices-1:0][SliceCheck-1:0] syn_check_q;
+  logic   [  Slices-1:0][SliceCheck-1:0] syn_syndrome_q;
+
+  logic                                  fix_valid_q;
+  kind_e                                 fix_kind_q;
+  logic   [ RowBits-1:0]                 fix_row_q;
+  delta_t                                fix_delta_q;
+  logic                                  fix_tag_q;
+  logic   [DataBits-1:0]                 fix_word_q;
+  logic   [  Slices-1:0][SliceCheck-1:0] fix_check_q;
+  logic   [  Slices-1:0][SliceCheck-1:0] fix_syndrome_q;
+  logic   [  Slices-1:0]                 fix_corrected_q;
+  logic   [  Slices-1:0]                 fix_uncorrectable_q;
+  logic   [  Slices-1:0]                 fix_address_q;
+
+  logic                                  hold_valid_q;
+  logic   [ RowBits-1:0]                 hold_row_q;
+  logic   [DataBits-1:0]                 hold_word_q;
+
+  // Where the head's word is in flight
+  logic                                  match_read1;
+  logic                                  match_syn;
+  logic                                  match_fix;
+  logic                                  match_hold;
+  logic                                  in_flight;
+  logic                                  fix_rmw;
+
+  assign fix_rmw = fix_valid_q && (fix_kind_q == KindRmw);
+  assign match_read1 = head_valid && read1_valid_q && (read1_kind_q == KindRmw)
+      && (read1_row_q == head.row);
+  assign match_syn = head_valid && syn_valid_q && (syn_kind_q == KindRmw)
+      && (syn_row_q == head.row);
+  assign match_fix = head_valid && fix_rmw && (fix_row_q == head.row);
+  assign match_hold = head_valid && hold_valid_q && (hold_row_q == head.row);
+  assign in_flight = match_read1 || match_syn || match_fix || match_hold;
+
+  // Port arbitration
+  logic evict;
+  logic flush_wanted;
+  logic scan_first;
+  logic flush;
+  logic hold_writing;
+  logic absorb;
+  logic read_go;
+  logic port_taken;
+  logic clear_go;
+  logic scan_go;
+  logic maint_clear;
+  logic maint_go;
+
+  assign evict = fix_rmw && hold_valid_q;
+  assign flush_wanted = hold_valid_q && (drain_i[hold_row_q[RowBits-1]]
+      || (maint_req_i && (maint_row_i == hold_row_q)));
+  assign scan_first = scan_slot_i && scan_req_i && !evict;
+  assign flush = flush_wanted && !fix_rmw && !scan_first;
+  assign hold_writing = evict || flush;
+  assign absorb = match_hold && !hold_writing;
+  assign read_go = head_valid && !in_flight && !evict && !scan_first && !flush && !read_block_i;
+  assign pop = match_read1 || match_syn || match_fix || absorb || read_go;
+  assign port_taken = evict || scan_first || flush || read_go;
+
+  // Maintenance keeps off a word that is in flight
+  assign maint_clear = !(read1_valid_q && (read1_row_q == maint_row_i))
+      && !(syn_valid_q && (syn_row_q == maint_row_i))
+      && !(fix_valid_q && (fix_row_q == maint_row_i))
+      && !(hold_valid_q && (hold_row_q == maint_row_i));
+
+  assign clear_go = clear_req_i && !port_taken;
+  assign scan_go = scan_first || (scan_req_i && !port_taken && !clear_req_i);
+  assign maint_go = maint_req_i && maint_clear && !port_taken && !clear_req_i && !scan_req_i;
+
+  assign scan_grant_o = scan_go;
+  assign clear_grant_o = clear_go;
+  assign maint_grant_o = maint_go;
+
+  // SRAM port
+  logic                                sram_req;
+  logic                                sram_write;
+  logic [ RowBits-1:0]                 sram_row;
+  logic [DataBits-1:0]                 write_word;
+  logic [ PadBits-1:0]                 write_padded;
+  logic [  Slices-1:0][ SliceData-1:0] write_slice;
+  logic [  Slices-1:0][  FoldBits-1:0] write_fold;
+  logic [  Slices-1:0][SliceCheck-1:0] write_check;
+  logic [PhysBits-1:0]                 sram_wdata;
+  // The bits of each macro column above the slice's check bits are never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PhysBits-1:0]                 sram_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                write_raw;
+
+  assign sram_req = port_taken || clear_go || scan_go || maint_go;
+  assign sram_write = hold_writing || clear_go || (scan_go && scan_write_i)
+      || (maint_go && maint_write_i);
+  assign write_raw = maint_go && maint_raw_i;
+
+  always_comb begin
+    if (hold_writing) begin
+      sram_row = hold_row_q;
+    end else if (scan_go) begin
+      sram_row = scan_row_i;
+    end else if (read_go) begin
+      sram_row = head.row;
+    end else if (clear_go) begin
+      sram_row = clear_row_i;
+    end else begin
+      sram_row = maint_row_i;
+    end
+  end
+
+  // Clear and scan writes store zero counts under a valid code
+  always_comb begin
+    if (hold_writing) begin
+      write_word = hold_word_q;
+    end else if (maint_go) begin
+      write_word = maint_data_i;
+    end else begin
+      write_word = '0;
+    end
+  end
+
+  assign write_padded = PadBits'(write_word);
+  assign inject_hit_o = inject_enable_i && sram_req && sram_write && (sram_row == inject_row_i);
+
+  for (genvar slice = 0; slice < Slices; slice++) begin : g_encode
+    logic inject_here;
+    logic [MacroWidth-1:0] column;
+
+    assign inject_here = inject_hit_o && (inject_slice_i == 2'(slice));
+    assign write_slice[slice] = write_padded[slice*SliceData+:SliceData];
+    assign write_fold[slice] = {BankIndex, sram_row}
+        ^ (inject_here ? inject_fold_flip_i : FoldBits'(0));
+
+    bmb_secded_enc #(
+        .DataBits(SliceData),
+        .FoldBits(FoldBits)
+    ) u_enc (
+        .data_i (write_slice[slice]),
+        .fold_i (write_fold[slice]),
+        .check_o(write_check[slice])
+    );
+
+    always_comb begin
+      column = '0;
+      column[SliceData-1:0] = write_slice[slice];
+      column[SliceData+:SliceCheck] = write_raw ? maint_check_i[slice] : write_check[slice];
+      sram_wdata[slice*MacroWidth+:MacroWidth] = column
+          ^ (inject_here ? inject_flip_i : MacroWidth'(0));
+    end
+  end
+
+  bmb_sram_sp #(
+      .Depth(1 << RowBits),
+      .Width(PhysBits)
+  ) u_sram (
+      .clk_i  (clk_i),
+      .req_i  (sram_req),
+      .we_i   (sram_write),
+      .addr_i (sram_row),
+      .wdata_i(sram_wdata),
+      .rdata_o(sram_rdata)
+  );
+
+  // Syndrome of the word read last cycle
+  logic [Slices-1:0][ SliceData-1:0] read_slice;
+  logic [Slices-1:0][SliceCheck-1:0] read_check;
+  logic [Slices-1:0][SliceCheck-1:0] read_syndrome;
+
+  for (genvar slice = 0; slice < Slices; slice++) begin : g_syndrome
+    assign read_slice[slice] = sram_rdata[slice*MacroWidth+:SliceData];
+    assign read_check[slice] = sram_rdata[slice*MacroWidth+SliceData+:SliceCheck];
+
+    bmb_secded_syn #(
+        .DataBits(SliceData),
+        .FoldBits(FoldBits)
+    ) u_syn (
+        .data_i    (read_slice[slice]),
+        .check_i   (read_check[slice]),
+        .fold_i    ({BankIndex, read1_row_q}),
+        .syndrome_o(read_syndrome[slice])
+    );
+  end
+
+  // Correction
+  logic [ Slices-1:0][SliceData-1:0] fixed_slice;
+  logic [ Slices-1:0]                fixed_corrected;
+  logic [ Slices-1:0]                fixed_uncorrectable;
+  logic [ Slices-1:0]                fixed_address;
+  // Padding above the logical word is dropped after correction
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PadBits-1:0]                fixed_padded;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar slice = 0; slice < Slices; slice++) begin : g_fix
+    bmb_secded_fix #(
+        .DataBits(SliceData),
+        .FoldBits(FoldBits)
+    ) u_fix (
+        .data_i         (syn_data_q[slice]),
+        .syndrome_i     (syn_syndrome_q[slice]),
+        .data_o         (fixed_slice[slice]),
+        .corrected_o    (fixed_corrected[slice]),
+        .uncorrectable_o(fixed_uncorrectable[slice]),
+        .address_o      (fixed_address[slice])
+    );
+  end
+
+  assign fixed_padded = fixed_slice;
+
+  // Add with saturation and clip, into the hold stage
+  delta_t fix_delta_merged;
+  logic [DataBits-1:0] add_word;
+  delta_t add_delta_in;
+  logic [DataBits-1:0] added;
+
+  assign fix_delta_merged = match_fix ? add_delta(fix_delta_q, widen(head.inc)) : fix_delta_q;
+  assign add_word = fix_rmw ? fix_word_q : hold_word_q;
+  assign add_delta_in = fix_rmw ? fix_delta_merged : widen(head.inc);
+  assign added = add_saturating(add_word, add_delta_in);
+
+  // Stage registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read1_valid_q <= 1'b0;
+      syn_valid_q   <= 1'b0;
+      fix_valid_q   <= 1'b0;
+      hold_valid_q  <= 1'b0;
+    end else begin
+      read1_valid_q <= sram_req && !sram_write;
+      syn_valid_q   <= read1_valid_q;
+      fix_valid_q   <= syn_valid_q;
+      if (fix_rmw) begin
+        hold_valid_q <= 1'b1;
+      end else if (flush) begin
+        hold_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_go) begin
+      read1_kind_q <= KindRmw;
+    end else if (scan_go) begin
+      read1_kind_q <= KindScan;
+    end else begin
+      read1_kind_q <= KindMaint;
+    end
+    read1_row_q <= sram_row;
+    read1_delta_q <= read_go ? widen(head.inc) : '0;
+    read1_tag_q <= scan_tag_i;
+
+    syn_kind_q <= read1_kind_q;
+    syn_row_q <= read1_row_q;
+    syn_delta_q <= match_read1 ? add_delta(read1_delta_q, widen(head.inc)) : read1_delta_q;
+    syn_tag_q <= read1_tag_q;
+    syn_data_q <= read_slice;
+    syn_check_q <= read_check;
+    syn_syndrome_q <= read_syndrome;
+
+    fix_kind_q <= syn_kind_q;
+    fix_row_q <= syn_row_q;
+    fix_delta_q <= match_syn ? add_delta(syn_delta_q, widen(head.inc)) : syn_delta_q;
+    fix_tag_q <= syn_tag_q;
+    fix_word_q <= fixed_padded[DataBits-1:0];
+    fix_check_q <= syn_check_q;
+    fix_syndrome_q <= syn_syndrome_q;
+    fix_corrected_q <= fixed_corrected;
+    fix_uncorrectable_q <= fixed_uncorrectable;
+    fix_address_q <= fixed_address;
+
+    if (fix_rmw) begin
+      hold_row_q  <= fix_row_q;
+      hold_word_q <= added;
+    end else if (absorb) begin
+      hold_word_q <= added;
+    end
+  end
+
+  // Scan and maintenance returns
+  assign scan_ret_valid_o = fix_valid_q && (fix_kind_q == KindScan);
+  assign scan_ret_tag_o = fix_tag_q;
+  assign scan_ret_data_o = fix_word_q;
+  assign scan_ret_error_o = |(fix_uncorrectable_q | fix_address_q);
+
+  assign maint_ret_valid_o = fix_valid_q && (fix_kind_q == KindMaint);
+  assign maint_ret_data_o = fix_word_q;
+  assign maint_ret_check_o = fix_check_q;
+  assign maint_ret_syndrome_o = fix_syndrome_q;
+  assign maint_ret_corrected_o = fix_corrected_q;
+  assign maint_ret_uncorrectable_o = fix_uncorrectable_q;
+  assign maint_ret_address_o = fix_address_q;
+
+  // ECC event of the worst kind over the slices, named by its lowest slice
+  logic      [           1:0] event_slice;
+  ecc_kind_e                  event_kind;
+  logic      [    Slices-1:0] event_flags;
+  logic      [SliceCheck-1:0] event_syndrome;
+
+  always_comb begin
+    if (|fix_address_q) begin
+      event_kind  = EccAddress;
+      event_flags = fix_address_q;
+    end else if (|fix_uncorrectable_q) begin
+      event_kind  = EccDouble;
+      event_flags = fix_uncorrectable_q;
+    end else if (|fix_corrected_q) begin
+      event_kind  = EccCorrected;
+      event_flags = fix_corrected_q;
+    end else begin
+      event_kind  = EccNone;
+      event_flags = '0;
+    end
+    event_slice = '0;
+    event_syndrome = fix_syndrome_q[0];
+    for (int slice = Slices - 1; slice >= 0; slice--) begin
+      if (event_flags[slice]) begin
+        event_slice = 2'(slice);
+        event_syndrome = fix_syndrome_q[slice];
+      end
+    end
+  end
+
+  always_comb begin
+    ecc_o = '0;
+    ecc_o.kind = event_kind;
+    ecc_o.bank = BankIndex;
+    ecc_o.row = RowMaxBits'(fix_row_q);
+    ecc_o.slice = event_slice;
+    ecc_o.syndrome = 8'(event_syndrome);
+    ecc_o.half = fix_row_q[RowBits-1];
+    ecc_o.pixel = PixelBits'(fix_row_q[RowBits-2-:PixelIdxBits]);
+  end
+
+  assign ecc_valid_o = fix_valid_q && (fix_kind_q != KindMaint) && (event_kind != EccNone);
+  assign ecc_rmw_o   = fix_rmw;
+
+  // Outstanding requests per half
+  always_comb begin
+    busy_o = '0;
+    for (int entry = 0; entry < QueueDepth; entry++) begin
+      if (entry_valid_q[entry]) begin
+        busy_o[queue_q[entry].row[RowBits-1]] = 1'b1;
+      end
+    end
+    if (read1_valid_q && (read1_kind_q == KindRmw)) begin
+      busy_o[read1_row_q[RowBits-1]] = 1'b1;
+    end
+    if (syn_valid_q && (syn_kind_q == KindRmw)) begin
+      busy_o[syn_row_q[RowBits-1]] = 1'b1;
+    end
+    if (fix_rmw) begin
+      busy_o[fix_row_q[RowBits-1]] = 1'b1;
+    end
+    if (hold_valid_q) begin
+      busy_o[hold_row_q[RowBits-1]] = 1'b1;
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Queue bookkeeping
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   CountBits'(push_valid_i[0]) + CountBits'(push_valid_i[1])
+                   <= CountBits'(QueueDepth) - count_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == CountBits'($countones(
+      entry_valid_q
+  )));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (count_q != 0) == head_valid);
+
+  // A word is in at most one stage
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {match_read1, match_syn, match_fix, match_hold}
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(fix_rmw && hold_valid_q && (fix_row_q == hold_row_q)));
+
+  // One user of the port per cycle, and the hold never loses its word
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {hold_writing, read_go, clear_go, scan_go, maint_go}
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) evict |-> !scan_first);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(absorb && fix_rmw));
+
+  // The scan and the clear only touch a half that is drained
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   scan_go && hold_valid_q |-> scan_row_i != hold_row_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   clear_go && hold_valid_q |-> clear_row_i != hold_row_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {sram_req, sram_write, pop, busy_o}
+  ));
+`endif
+
+endmodule
