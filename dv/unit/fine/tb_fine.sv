@@ -1,0 +1,356 @@
+// Unit testbench of bmb_fine: replays a case file frame by frame and writes the records
+module tb_fine;
+  import bmb_pkg::*;
+
+  parameter int unsigned Build = 0;
+  localparam bmb_cfg_t Cfg = build_cfg(Build);
+  localparam int unsigned Pixels = Cfg.Pixels;
+  localparam int unsigned Bins = Cfg.FineBins;
+  localparam int unsigned WindowWords = Bins / CountersPerWord;
+  localparam int unsigned FineWords = 2 * WindowWords;
+  localparam int unsigned HeaderFields = 5 + WalkEntries;
+  localparam int unsigned PixelFields = 9;
+  localparam int unsigned FrameBudget = 450000;
+  localparam int unsigned WatchdogCycles = 2000000;
+  localparam int unsigned EccWord = 5;
+  localparam int unsigned LateWords = 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = !clk;
+
+  // DUT
+  ctrl_t                       ctrl;
+  logic                        ctx_valid;
+  ctx_t                        ctx;
+  logic        [PixelBits-1:0] win_pixel;
+  win_entry_t                  win;
+  logic                        start;
+  frame_info_t                 frame_info;
+  logic                        deadline;
+  logic                        busy;
+  logic                        scan_valid;
+  scan_word_t                  scan;
+  logic                        scan_ready;
+  logic                        res_valid;
+  rec_body_t                   res;
+  logic                        res_ready;
+
+  bmb_fine #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .ctrl_i      (ctrl),
+      .ctx_valid_i (ctx_valid),
+      .ctx_i       (ctx),
+      .win_pixel_o (win_pixel),
+      .win_i       (win),
+      .start_i     (start),
+      .frame_i     (frame_info),
+      .deadline_i  (deadline),
+      .busy_o      (busy),
+      .scan_valid_i(scan_valid),
+      .scan_i      (scan),
+      .scan_ready_o(scan_ready),
+      .res_valid_o (res_valid),
+      .res_o       (res),
+      .res_ready_i (res_ready)
+  );
+
+  // Frame contents from the case file
+  int         header   [HeaderFields];
+  int         ambient  [      Pixels];
+  int         cause    [      Pixels];
+  int         saturated[      Pixels];
+  int         win_valid[      Pixels] [     2];
+  int         base     [      Pixels] [     2];
+  int         offset   [      Pixels];
+  int         counts   [      Pixels] [2*Bins];
+  win_entry_t win_table[      Pixels];
+
+  always_comb begin
+    win = '0;
+    if (int'(win_pixel) < Pixels) begin
+      win = win_table[win_pixel];
+    end
+  end
+
+  // Run controls
+  int cases_fd;
+  int records_fd;
+  int ecc_line = -1;
+  int deadline_after = -1;
+  int ready_percent = 70;
+  int gap_percent = 20;
+  int frame_index = 0;
+  int records_seen;
+  bit deadline_sent;
+  int cycle;
+  int frame_start_cycle;
+  int worst_frame_cycles = 0;
+  int worst_scan_stall = 0;
+  int scan_stall;
+  int errors = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  function automatic bit read_int(output int value);
+    int code;
+    code = $fscanf(cases_fd, "%d", value);
+    return code == 1;
+  endfunction
+
+  function automatic bit read_frame();
+    int value;
+    for (int p = 0; p < Pixels; p++) begin
+      if (!read_int(value)) begin
+        return 1'b0;
+      end
+      if (value != p) begin
+        $fatal(1, "case file: pixel %0d found where %0d was expected", value, p);
+      end
+      void'(read_int(ambient[p]));
+      void'(read_int(cause[p]));
+      void'(read_int(saturated[p]));
+      void'(read_int(win_valid[p][0]));
+      void'(read_int(win_valid[p][1]));
+      void'(read_int(base[p][0]));
+      void'(read_int(base[p][1]));
+      if (!read_int(offset[p])) begin
+        $fatal(1, "case file: pixel line %0d is cut short", p);
+      end
+      for (int i = 0; i < 2 * Bins; i++) begin
+        if (!read_int(counts[p][i])) begin
+          $fatal(1, "case file: pixel line %0d is cut short", p);
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic load_context();
+    for (int p = 0; p < Pixels; p++) begin
+      ctrl.offset[p] = 16'(offset[p]);
+      win_table[p] = '0;
+      win_table[p].win_valid = {1'(win_valid[p][1]), 1'(win_valid[p][0])};
+      win_table[p].base[0] = TimeBits'(base[p][0]);
+      win_table[p].base[1] = TimeBits'(base[p][1]);
+      @(posedge clk);
+      ctx_valid <= 1'b1;
+      ctx <= '0;
+      ctx.pixel <= PixelBits'(p);
+      ctx.ambient <= AmbientBits'(ambient[p]);
+      ctx.cause <= cause_e'(cause[p]);
+      ctx.saturated <= 1'(saturated[p]);
+      ctx.win_valid <= win_table[p].win_valid;
+      ctx.base <= win_table[p].base;
+    end
+    @(posedge clk);
+    ctx_valid <= 1'b0;
+  endtask
+
+  task automatic drive_scan(int line_base);
+    int late = 0;
+    bit taken;
+    for (int p = 0; p < Pixels; p++) begin
+      for (int w = 0; w < FineWords; w++) begin
+        int window = w / WindowWords;
+        int first_bin = 4 * (w % WindowWords);
+        if (deadline_sent) begin
+          if (late >= LateWords) begin
+            scan_valid <= 1'b0;
+            return;
+          end
+          late++;
+        end
+        while ($urandom_range(
+            99
+        ) < gap_percent) begin
+          scan_valid <= 1'b0;
+          @(posedge clk);
+        end
+        scan_valid <= 1'b1;
+        scan <= '0;
+        scan.half <= 1'b1;
+        scan.pixel <= PixelBits'(p);
+        scan.word <= WordMaxBits'(w);
+        scan.last <= (w == FineWords - 1);
+        scan.error <= (line_base + p == ecc_line) && (w == EccWord);
+        scan.clip <= ClipBits'($urandom);
+        for (int c = 0; c < CountersPerWord; c++) begin
+          scan.count[c] <= CountMaxBits'(counts[p][window*Bins+first_bin+c]);
+        end
+        // Handshakes are sampled at the falling edge, where every input is settled
+        scan_stall = 0;
+        do begin
+          @(negedge clk);
+          taken = scan_ready;
+          @(posedge clk);
+          if (!taken) begin
+            scan_stall++;
+          end
+        end while (!taken);
+        if (scan_stall > worst_scan_stall) begin
+          worst_scan_stall = scan_stall;
+        end
+      end
+    end
+    scan_valid <= 1'b0;
+  endtask
+
+  task automatic collect_records();
+    int expected_pixel = 0;
+    while (expected_pixel < Pixels) begin
+      @(negedge clk);
+      if (res_valid && res_ready) begin
+        if (int'(res.pixel) != expected_pixel) begin
+          $error("frame %0d: record of pixel %0d where %0d was expected", frame_index, res.pixel,
+                 expected_pixel);
+          errors++;
+        end
+        $fdisplay(records_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+                  res.pixel, res.frame, res.timestamp, res.status.degraded, res.status.saturated,
+                  res.status.cause, res.ret[0].valid, res.ret[0].merged, res.ret[0].range_mm,
+                  res.ret[0].intensity, res.ret[0].confidence, res.ret[1].valid, res.ret[1].merged,
+                  res.ret[1].range_mm, res.ret[1].intensity, res.ret[1].confidence);
+        expected_pixel++;
+        records_seen++;
+      end
+      @(posedge clk);
+      res_ready <= ($urandom_range(99) < ready_percent);
+    end
+  endtask
+
+  task automatic send_deadline();
+    if (frame_index != 0 || deadline_after < 0) begin
+      return;
+    end
+    wait (records_seen >= deadline_after);
+    @(posedge clk);
+    deadline <= 1'b1;
+    deadline_sent = 1'b1;
+    @(posedge clk);
+    deadline <= 1'b0;
+  endtask
+
+  task automatic run_frame(int line_base);
+    load_context();
+    repeat (4) @(posedge clk);
+    start <= 1'b1;
+    frame_info.frame <= FrameBits'(frame_index);
+    frame_info.timestamp <= TsBits'(frame_index * 40503);
+    frame_info.degraded <= (frame_index % 5 == 3);
+    @(posedge clk);
+    start <= 1'b0;
+    frame_start_cycle = cycle;
+    records_seen = 0;
+    deadline_sent = 1'b0;
+    fork
+      drive_scan(line_base);
+      collect_records();
+      send_deadline();
+    join
+    res_ready <= 1'b0;
+    @(posedge clk);
+    if (busy) begin
+      $error("frame %0d: busy_o still high after the last record", frame_index);
+      errors++;
+    end
+    if (cycle - frame_start_cycle > worst_frame_cycles) begin
+      worst_frame_cycles = cycle - frame_start_cycle;
+    end
+  endtask
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (rst_n && busy && (cycle - frame_start_cycle > WatchdogCycles)) begin
+      $fatal(1, "watchdog: frame %0d still busy after %0d cycles", frame_index, WatchdogCycles);
+    end
+  end
+
+  initial begin
+    string cases_path;
+    string records_path;
+    int value;
+    int line_base = 0;
+
+    if (!$value$plusargs(
+            "cases=%s", cases_path
+        ) || !$value$plusargs(
+            "records=%s", records_path
+        )) begin
+      $fatal(1, "usage: +cases=FILE +records=FILE [+ecc_line=N] [+deadline_after=N]");
+    end
+    void'($value$plusargs("ecc_line=%d", ecc_line));
+    void'($value$plusargs("deadline_after=%d", deadline_after));
+    void'($value$plusargs("ready_percent=%d", ready_percent));
+    void'($value$plusargs("gap_percent=%d", gap_percent));
+    cases_fd   = $fopen(cases_path, "r");
+    records_fd = $fopen(records_path, "w");
+    if (cases_fd == 0 || records_fd == 0) begin
+      $fatal(1, "cannot open %s or %s", cases_path, records_path);
+    end
+
+    for (int i = 0; i < HeaderFields; i++) begin
+      if (!read_int(header[i])) begin
+        $fatal(1, "case file: header is cut short");
+      end
+    end
+    if (header[0] != int'(Cfg.CounterBits) || header[1] != int'(Bins)) begin
+      $fatal(1, "case file is for %0d-bit counters and %0d bins, build %0d has %0d and %0d",
+             header[0], header[1], Build, Cfg.CounterBits, Bins);
+    end
+
+    ctrl = '0;
+    ctrl.fine_k = 8'(header[2]);
+    ctrl.fine_scale = 16'(header[3]);
+    ctrl.fine_span = 4'(header[4]);
+    for (int i = 0; i < WalkEntries; i++) begin
+      ctrl.walk[i] = 16'(header[5+i]);
+    end
+    ctx_valid = 1'b0;
+    ctx = '0;
+    start = 1'b0;
+    frame_info = '0;
+    deadline = 1'b0;
+    scan_valid = 1'b0;
+    scan = '0;
+    res_ready = 1'b0;
+    cycle = 0;
+    frame_start_cycle = 0;
+
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    while (read_frame()) begin
+      run_frame(line_base);
+      line_base += Pixels;
+      frame_index++;
+    end
+
+    $fclose(records_fd);
+    $display(
+        "tb_fine: build %0d, %0d frames, worst frame %0d cycles, longest scan stall %0d cycles",
+        Build, frame_index, worst_frame_cycles, worst_scan_stall);
+    if (frame_index == 0) begin
+      $error("case file holds no pixel lines");
+      errors++;
+    end
+    if (deadline_after < 0 && worst_frame_cycles > FrameBudget * Pixels / PixelsMax) begin
+      $error("a frame took %0d cycles, over the budget of %0d", worst_frame_cycles,
+             FrameBudget * Pixels / PixelsMax);
+      errors++;
+    end
+    if (errors != 0) begin
+      $fatal(1, "tb_fine: %0d errors", errors);
+    end
+    $display("tb_fine: done");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,408 @@
+// Fine estimator: turns each pixel's two fine windows of half 1 into one record. Scan words
+// fill one of two pixel buffers while bmb_fine_engine works on the other, and the arg-max,
+// saturation and error flags of a pixel are gathered during the fill. Records leave in pixel
+// order through a one-entry output register. After a deadline the remaining pixels get
+// deadline records and late scan words are dropped.
+module bmb_fine
+  import bmb_pkg::*;
+#(
+    parameter bmb_cfg_t Cfg = CfgDefault,
+    parameter type scan_word_t = bmb_pkg::scan_word_t,
+    parameter type ctx_t = bmb_pkg::ctx_t,
+    parameter type win_entry_t = bmb_pkg::win_entry_t,
+    parameter type rec_body_t = bmb_pkg::rec_body_t
+) (
+    input logic  clk_i,
+    input logic  rst_ni,
+    // The channel structs carry fields for other units (tags, clip counts, other registers)
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ctrl_t ctrl_i,
+
+    // Context entries from the peak search
+    input logic ctx_valid_i,
+    input ctx_t ctx_i,
+
+    // Window table read
+    output logic       [PixelBits-1:0] win_pixel_o,
+    input  win_entry_t                 win_i,
+
+    // Frame control
+    input  logic        start_i,
+    input  frame_info_t frame_i,
+    input  logic        deadline_i,
+    output logic        busy_o,
+
+    // Fine words of half 1
+    input  logic       scan_valid_i,
+    input  scan_word_t scan_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic       scan_ready_o,
+
+    // Records
+    output logic      res_valid_o,
+    output rec_body_t res_o,
+    input  logic      res_ready_i
+);
+
+  localparam int unsigned Pixels = Cfg.Pixels;
+  localparam int unsigned PixelIdxBits = pixel_idx_bits(Cfg);
+  localparam int unsigned PixelCountBits = PixelIdxBits + 1;
+  localparam int unsigned Bins = Cfg.FineBins;
+  localparam int unsigned BinBits = $clog2(Bins);
+  localparam int unsigned CountBits = Cfg.CounterBits;
+  localparam int unsigned WindowWords = Bins / CountersPerWord;
+  localparam int unsigned FineWords = 2 * WindowWords;
+  localparam int unsigned WordBits = $clog2(FineWords);
+  localparam int unsigned WindowWordBits = WordBits - 1;
+  localparam int unsigned BufferWidth = CountersPerWord * CountBits;
+  localparam logic [CountBits-1:0] CountMax = '1;
+
+  // Context table
+  logic   [Pixels-1:0][AmbientBits-1:0] ctx_ambient_q;
+  cause_e [Pixels-1:0]                  ctx_cause_q;
+  logic   [Pixels-1:0]                  ctx_sat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_ambient_q <= '0;
+      ctx_cause_q   <= {Pixels{CauseNone}};
+      ctx_sat_q     <= '0;
+    end else if (ctx_valid_i) begin
+      ctx_ambient_q[ctx_i.pixel[PixelIdxBits-1:0]] <= ctx_i.ambient;
+      ctx_cause_q[ctx_i.pixel[PixelIdxBits-1:0]]   <= ctx_i.cause;
+      ctx_sat_q[ctx_i.pixel[PixelIdxBits-1:0]]     <= ctx_i.saturated;
+    end
+  end
+
+  // Frame state
+  logic        active_q;
+  logic        dead_q;
+  logic        drop_q;
+  frame_info_t frame_q;
+  logic        deadline;
+
+  assign deadline = deadline_i && active_q && !dead_q;
+
+  // Buffer state
+  logic [               1:0]                     buf_full_q;
+  logic [               1:0]                     buf_sat_q;
+  logic [               1:0]                     buf_err_q;
+  logic [               1:0][1:0][  BinBits-1:0] buf_peak_bin_q;
+  logic [               1:0][1:0][CountBits-1:0] buf_peak_count_q;
+
+  // Fill side
+  logic                                          fill_buf_q;
+  logic [PixelCountBits-1:0]                     fill_pixel_q;
+  logic [      WordBits-1:0]                     fill_word_q;
+  logic                                          accept;
+  logic                                          take;
+
+  assign scan_ready_o = drop_q || (active_q && !dead_q
+                                   && (fill_pixel_q < PixelCountBits'(Pixels))
+                                   && !buf_full_q[fill_buf_q]);
+  assign accept = scan_valid_i && scan_ready_o;
+  assign take = accept && !drop_q;
+
+  // Staged word, written into its buffer in the next cycle
+  logic                                      st_valid_q;
+  logic                                      st_buf_q;
+  logic [       WordBits-1:0]                st_word_q;
+  logic [CountersPerWord-1:0][CountBits-1:0] st_count_q;
+  logic                                      st_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_valid_q <= 1'b0;
+      st_buf_q   <= 1'b0;
+      st_word_q  <= '0;
+      st_count_q <= '0;
+      st_error_q <= 1'b0;
+    end else begin
+      st_valid_q <= take && !deadline && !start_i;
+      if (take) begin
+        st_buf_q   <= fill_buf_q;
+        st_word_q  <= fill_word_q;
+        st_error_q <= scan_i.error;
+        for (int c = 0; c < CountersPerWord; c++) begin
+          st_count_q[c] <= scan_i.count[c][CountBits-1:0];
+        end
+      end
+    end
+  end
+
+  // Largest count of the staged word, lowest counter on ties
+  logic [          1:0] best_low_idx;
+  logic [          1:0] best_high_idx;
+  logic [          1:0] best_idx;
+  logic [CountBits-1:0] best_count;
+  logic                 word_saturated;
+  logic                 st_window;
+  logic [  BinBits-1:0] st_bin;
+  logic                 st_first;
+
+  always_comb begin
+    best_low_idx = (st_count_q[1] > st_count_q[0]) ? 2'd1 : 2'd0;
+    best_high_idx = (st_count_q[3] > st_count_q[2]) ? 2'd3 : 2'd2;
+    best_idx = (st_count_q[best_high_idx] > st_count_q[best_low_idx]) ? best_high_idx
+                                                                       : best_low_idx;
+    best_count = st_count_q[best_idx];
+    word_saturated = 1'b0;
+    for (int c = 0; c < CountersPerWord; c++) begin
+      word_saturated |= (st_count_q[c] == CountMax);
+    end
+  end
+
+  assign st_window = st_word_q[WordBits-1];
+  assign st_bin = {st_word_q[WindowWordBits-1:0], best_idx};
+  assign st_first = (st_word_q[WindowWordBits-1:0] == '0);
+
+  // Engine side
+  logic                         eng_buf_q;
+  logic    [PixelCountBits-1:0] eng_pixel_q;
+  logic                         eng_start;
+  logic                         eng_flush;
+  logic                         eng_idle;
+  logic                         eng_done;
+  logic                         eng_ack;
+  return_t [               1:0] eng_ret;
+  logic                         rd_en;
+  logic                         rd_window;
+  logic    [       BinBits-1:0] rd_bin;
+  logic    [               1:0] rd_counter_q;
+  logic    [     CountBits-1:0] rd_count;
+
+  logic    [  PixelIdxBits-1:0] eng_idx;
+  cause_e                       pixel_cause;
+  logic    [               1:0] eng_win_valid;
+
+  assign eng_idx = eng_pixel_q[PixelIdxBits-1:0];
+  assign win_pixel_o = PixelBits'(eng_idx);
+
+  always_comb begin
+    if (ctx_cause_q[eng_idx] != CauseNone) begin
+      pixel_cause = ctx_cause_q[eng_idx];
+    end else if (buf_err_q[eng_buf_q]) begin
+      pixel_cause = CauseEcc;
+    end else begin
+      pixel_cause = CauseNone;
+    end
+  end
+
+  assign eng_win_valid = (pixel_cause == CauseNone) ? win_i.win_valid : 2'b00;
+  assign eng_start = active_q && !dead_q && eng_idle && buf_full_q[eng_buf_q];
+  assign eng_flush = deadline || start_i;
+
+  bmb_fine_engine #(
+      .Cfg(Cfg)
+  ) u_engine (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (eng_flush),
+      .start_i     (eng_start),
+      .ambient_i   (ctx_ambient_q[eng_idx]),
+      .win_valid_i (eng_win_valid),
+      .base_i      (win_i.base),
+      .peak_bin_i  (buf_peak_bin_q[eng_buf_q]),
+      .peak_count_i(buf_peak_count_q[eng_buf_q]),
+      .offset_i    (ctrl_i.offset[eng_idx]),
+      .fine_k_i    (ctrl_i.fine_k),
+      .fine_scale_i(ctrl_i.fine_scale),
+      .fine_span_i (ctrl_i.fine_span),
+      .walk_i      (ctrl_i.walk),
+      .rd_en_o     (rd_en),
+      .rd_window_o (rd_window),
+      .rd_bin_o    (rd_bin),
+      .rd_count_i  (rd_count),
+      .idle_o      (eng_idle),
+      .done_o      (eng_done),
+      .ret_o       (eng_ret),
+      .ack_i       (eng_ack)
+  );
+
+  // Pixel buffers, one word of four counts per scan word
+  logic [1:0][BufferWidth-1:0] buf_rdata;
+
+  for (genvar b = 0; b < 2; b++) begin : g_buf
+    logic                write;
+    logic                read;
+    logic [WordBits-1:0] addr;
+
+    assign write = st_valid_q && (st_buf_q == 1'(b));
+    assign read  = rd_en && (eng_buf_q == 1'(b));
+    assign addr  = write ? st_word_q : {rd_window, rd_bin[BinBits-1:2]};
+
+    bmb_sram_sp #(
+        .Depth(FineWords),
+        .Width(BufferWidth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (write || read),
+        .we_i   (write),
+        .addr_i (addr),
+        .wdata_i(st_count_q),
+        .rdata_o(buf_rdata[b])
+    );
+  end
+
+  logic [CountersPerWord-1:0][CountBits-1:0] rd_word;
+
+  assign rd_word  = buf_rdata[eng_buf_q];
+  assign rd_count = rd_word[rd_counter_q];
+
+  // Output register
+  logic      res_valid_q;
+  rec_body_t res_q;
+  logic      last_q;
+  logic      out_free;
+  logic      load_engine;
+  logic      load_deadline;
+  rec_body_t record;
+
+  assign out_free = !res_valid_q || res_ready_i;
+  assign load_engine = active_q && !dead_q && !deadline && eng_done && out_free;
+  assign load_deadline = active_q && dead_q && (eng_pixel_q < PixelCountBits'(Pixels)) && out_free;
+  assign eng_ack = load_engine;
+
+  always_comb begin
+    record = '0;
+    record.pixel = PixelBits'(eng_idx);
+    record.frame = frame_q.frame;
+    record.timestamp = frame_q.timestamp;
+    record.status.degraded = frame_q.degraded;
+    if (dead_q) begin
+      record.status.cause = CauseDeadline;
+    end else begin
+      record.status.cause = pixel_cause;
+      record.status.saturated = ctx_sat_q[eng_idx] || buf_sat_q[eng_buf_q];
+      if (pixel_cause == CauseNone) begin
+        record.ret = eng_ret;
+      end
+    end
+  end
+
+  // Frame, fill and output control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q         <= 1'b0;
+      dead_q           <= 1'b0;
+      drop_q           <= 1'b0;
+      frame_q          <= '0;
+      fill_buf_q       <= 1'b0;
+      fill_pixel_q     <= '0;
+      fill_word_q      <= '0;
+      buf_full_q       <= '0;
+      buf_sat_q        <= '0;
+      buf_err_q        <= '0;
+      buf_peak_bin_q   <= '0;
+      buf_peak_count_q <= '0;
+      eng_buf_q        <= 1'b0;
+      eng_pixel_q      <= '0;
+      rd_counter_q     <= '0;
+      res_valid_q      <= 1'b0;
+      res_q            <= '0;
+      last_q           <= 1'b0;
+    end else begin
+      if (rd_en) begin
+        rd_counter_q <= rd_bin[1:0];
+      end
+
+      // Accepted words
+      if (take) begin
+        fill_word_q <= fill_word_q + 1'b1;
+        if (fill_word_q == WordBits'(FineWords - 1)) begin
+          fill_buf_q   <= !fill_buf_q;
+          fill_pixel_q <= fill_pixel_q + 1'b1;
+        end
+      end
+
+      // Pixel statistics of the staged word
+      if (st_valid_q) begin
+        if (st_first || (best_count > buf_peak_count_q[st_buf_q][st_window])) begin
+          buf_peak_bin_q[st_buf_q][st_window]   <= st_bin;
+          buf_peak_count_q[st_buf_q][st_window] <= best_count;
+        end
+        if (st_word_q == '0) begin
+          buf_sat_q[st_buf_q] <= word_saturated;
+          buf_err_q[st_buf_q] <= st_error_q;
+        end else begin
+          buf_sat_q[st_buf_q] <= buf_sat_q[st_buf_q] || word_saturated;
+          buf_err_q[st_buf_q] <= buf_err_q[st_buf_q] || st_error_q;
+        end
+        if (st_word_q == WordBits'(FineWords - 1)) begin
+          buf_full_q[st_buf_q] <= 1'b1;
+        end
+      end
+
+      // Records
+      if (load_engine || load_deadline) begin
+        res_valid_q <= 1'b1;
+        res_q       <= record;
+        last_q      <= (eng_pixel_q == PixelCountBits'(Pixels - 1));
+        eng_pixel_q <= eng_pixel_q + 1'b1;
+      end else if (res_ready_i) begin
+        res_valid_q <= 1'b0;
+      end
+      if (load_engine) begin
+        buf_full_q[eng_buf_q] <= 1'b0;
+        eng_buf_q             <= !eng_buf_q;
+      end
+      if (res_valid_q && res_ready_i && last_q) begin
+        active_q <= 1'b0;
+        last_q   <= 1'b0;
+      end
+
+      // Deadline: stop filling and estimating, the rest of the frame gets deadline records
+      if (deadline) begin
+        dead_q     <= 1'b1;
+        drop_q     <= 1'b1;
+        buf_full_q <= '0;
+      end
+
+      if (start_i) begin
+        active_q     <= 1'b1;
+        dead_q       <= 1'b0;
+        drop_q       <= 1'b0;
+        frame_q      <= frame_i;
+        fill_buf_q   <= 1'b0;
+        fill_pixel_q <= '0;
+        fill_word_q  <= '0;
+        buf_full_q   <= '0;
+        eng_buf_q    <= 1'b0;
+        eng_pixel_q  <= '0;
+        last_q       <= 1'b0;
+      end
+    end
+  end
+
+  assign busy_o = active_q;
+  assign res_valid_o = res_valid_q;
+  assign res_o = res_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   res_valid_o && !res_ready_i |=> res_valid_o && $stable(
+      res_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ctx_valid_i |-> {1'b0, ctx_i.pixel} < (PixelBits + 1)'(Pixels));
+  // Words of half 1 come only while a frame is estimated, in pixel and word order
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scan_valid_i |-> active_q || drop_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   take |-> scan_i.pixel == PixelBits'(fill_pixel_q)
+                            && WordBits'(scan_i.word) == fill_word_q);
+  // The engine only reads a full buffer and the fill only writes one that is not full
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_en |-> buf_full_q[eng_buf_q] && !(st_valid_q && st_buf_q == eng_buf_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) st_valid_q |-> !buf_full_q[st_buf_q]);
+  // Records leave in pixel order
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   res_valid_o && res_ready_i && !last_q |=> !res_valid_o
+                   || res_o.pixel == $past(
+      res_o.pixel
+  ) + 1'b1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(busy_o) |-> $past(res_ready_i));
+`endif
+
+endmodule
