@@ -158,8 +158,13 @@ Concentrator paper (section 4) applied to a folded code.
      - 24
 
 The bank of word ``w`` of pixel ``p`` is ``w[2:0] XOR hash(p, w[5:3])``, and its row is
-``{half, p, w[5:3]}``. The hash passes ``w[5:3] XOR p[2:0]`` through a fixed 3-bit
-permutation and XORs the upper pixel bits onto it. Any aligned group of eight words of one
+``{half, p, w[5:3]}`` (in the small build the group ``w[4:3]`` is zero-extended to three
+bits and the row is ``{half, p[4:0], w[4:3]}``). The hash is
+
+``hash(p, g) = S[g XOR p[2:0]] XOR p[5:3] XOR {p[6], 0, p[6]}``
+
+where ``S`` is the fixed permutation ``S[0..7] = 0, 1, 3, 6, 7, 4, 5, 2``
+(``bmb_pkg::bank_hash``). Any aligned group of eight words of one
 pixel covers all eight banks, so the scan reads eight words per cycle, and the permutation
 breaks the linear patterns that a plain XOR maps onto one bank (a word stride of 9 in one
 pixel, for example).

@@ -195,7 +195,8 @@ Take the default build, ``K = 64`` (4.0), ``S = 4096`` (1/16), ``H = 2``,
 ``A = 8192`` (32 counts per coarse bin) and window 0 valid with
 ``base[0] = 1000``. Window 1 is not valid. Every bin of window 0 holds 2
 counts except bins 40 to 44, which hold 5, 20, 40, 30 and 6. The walk entry
-20 is 64 (a quarter tick), the other walk entries and the offset are 0.
+25 is -128 (half a tick), the pixel's offset is 256 (one tick) and the other walk
+entries are 0.
 
 * ``b = (8192 * 4096) >> 16 = 512``, two counts per bin.
 * ``p1 = 42``. ``D = 10240 - 512 = 9728`` and
