@@ -64,3 +64,9 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# ASAP7 synthesis of the default build through the OpenROAD flow in FLOW_HOME, then OpenSTA
+# at the slow corner; the summary goes to $(BUILD)/synth/synth_report.txt
+.PHONY: synth
+synth:
+	syn/synth.sh $(RTL) $(BUILD)/synth

@@ -14,4 +14,5 @@ Bamberg-TCSPC
    fine
    sequencer
    verification
+   synthesis
    design_review

@@ -1,0 +1,223 @@
+Synthesis and timing
+====================
+
+The default build of ``bmb_tcspc`` is synthesized for the ASAP7 PDK with the OpenROAD flow
+(Yosys with the slang front end) and then timed in OpenSTA at the slow corner. We use it to
+check that the RTL closes 450 MHz before any physical design is done, and to keep track of
+cell count and area. ``make synth`` runs both steps and writes a short report.
+
+Running it
+----------
+
+``make synth`` needs the OpenROAD flow, with ``FLOW_HOME`` set to its ``flow`` folder, and
+``yosys``, ``openroad``, ``sta`` and ``python3`` on the path. Every run synthesizes from
+scratch into ``$(BUILD)/synth``. ``RTL`` can point at another RTL folder, as for the other
+targets. Synthesis takes about a quarter of an hour, most of it in ABC, and needs a little over
+1 GB of memory. The timing run takes under a minute.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - File in ``$(BUILD)/synth``
+     - Contents
+   * - ``synth_report.txt``
+     - Summary: slack, cells and area, slack by unit, the worst paths
+   * - ``sta/sta_worst10.txt``
+     - The ten worst paths in full, with fanout, load and slew
+   * - ``sta/sta_summary.txt``
+     - Start point, end point and slack of the worst path to every endpoint
+   * - ``flow/results/asap7/bmb_tcspc/base/1_2_yosys.v``
+     - Netlist
+   * - ``flow.log``, ``sta/sta.log``
+     - Logs of the flow and of OpenSTA
+
+The target fails when the flow fails, when OpenSTA reports an error or a warning or stops
+early, and when a report section is missing or has a line that cannot be parsed. Negative
+slack does not fail it. The report then says ``VIOLATED`` and lists the failing paths, so a
+timing miss is a result to read and not a broken build.
+
+The pieces are ``syn/config.mk`` (flow settings), ``syn/bmb_tcspc.sdc`` (constraints),
+``syn/synth.sh`` (the run), ``syn/sta.tcl`` (the OpenSTA script) and ``syn/synth_report.py``
+(the summary).
+
+Flow settings
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``SYNTH_HDL_FRONTEND``
+     - ``slang``
+     - The RTL needs a full SystemVerilog front end (type parameters, packed structs in a
+       package)
+   * - ``SYNTH_ARGS``
+     - ``-noabc``
+     - Yosys's own synthesis script skips ABC. The flow then maps the netlist once with
+       its own ABC run against the cell libraries, with the clock period as the target.
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - ``fakeram7_2048x39``, ``fakeram7_128x64``
+     - The SRAM macros behind ``bmb_sram_sp``. The flow refuses an inferred memory of more
+       than 4,096 bits, so every larger array must be a macro. The default build uses 24
+       ``fakeram7_2048x39`` (eight banks of three columns).
+   * - ``GDS_ALLOW_EMPTY``
+     - ``fake.*``
+     - The macros have no layout. This only matters past synthesis.
+   * - ``CORNER``
+     - ``WC``
+     - Slow corner: SS RVT libraries at 0.63 V and 100 C
+
+The macro Liberty files are in ns and pF, the cell libraries in ps and fF. OpenSTA converts
+each library in its own units. The SDC is written in ps and fF because the cell libraries
+are read first.
+
+Constraints
+-----------
+
+All times below are for the one clock ``clk_i`` with a period of 2222 ps (450 MHz). The
+clock is ideal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Ports
+     - Delay
+     - Reason
+   * - Inputs: TDC lanes, shot markers, AXI4 responses, APB4
+     - max 667 ps, min 111 ps
+     - The sender may use 70% of the period, and its output does not change until 5% of
+       the period after the edge.
+   * - Outputs: AXI4 write master, APB4 read data and response, ``irq_o``
+     - max 667 ps, min −111 ps
+     - The receiver needs 30% of the period for its own logic and setup, and a hold time of
+       5% of the period.
+   * - Inputs and ``rst_ni``
+     - driven by ``BUFx2_ASAP7_75t_R``
+     - A realistic input slew
+   * - Outputs
+     - 4 fF load
+     - About the load the flow assumes inside ABC
+
+There are two timing exceptions, both about the reset:
+
+* ``rst_ni`` is a false path. It is asynchronous to ``clk_i`` and only reaches the two
+  flops of ``bmb_rst_sync``.
+* Recovery and removal checks on every asynchronous reset pin are false paths. Until
+  placement the synchronized reset is a single unbuffered net into every flop, so a delay
+  computed for it now would mean nothing. These checks must come back once placement has
+  built the reset buffer tree.
+
+Results
+-------
+
+Measured with ``make synth`` on the default build, slow corner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - Value
+     - Unit
+   * - Worst setup slack
+     - +69.0
+     - ps
+   * - Total negative slack
+     - 0.0
+     - ps
+   * - Failing endpoints
+     - 0 of 39,834
+     -
+   * - Standard cells
+     - 295,888
+     -
+   * - Standard cell area
+     - 38,284.7
+     - µm²
+   * - SRAM macros (``fakeram7_2048x39``)
+     - 24
+     -
+   * - Macro area
+     - 80,492.6
+     - µm²
+   * - Total area
+     - 118,777.2
+     - µm²
+
+Every unit meets 450 MHz. The worst path into each unit, also from ``make synth``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Unit
+     - Slack (ps)
+     - Worst path
+   * - ``bmb_accum``
+     - 69.0
+     - Read pointer of a lane FIFO in the ingress to the head register of a bank
+   * - ``bmb_fine``
+     - 326.7
+     - ``st_count_q`` to ``buf_peak_count_q``
+   * - ``bmb_peak``
+     - 327.6
+     - ``taps_q`` to ``tap_square_sum_q``
+   * - ``bmb_regs``
+     - 336.2
+     - ``paddr_i`` to ``error_q`` (write checks)
+   * - ``bmb_ingress``
+     - 346.2
+     - ``slot_pixel`` to ``count_q`` in the loss counters
+   * - ``bmb_result``
+     - 533.8
+     - ``res_o`` of the fine estimator to ``in_record_q``
+   * - ``bmb_seq``
+     - 557.3
+     - ``frame_end_q`` to ``degraded_frames_q``
+   * - Top-level ports
+     - 1303.7
+     - ``count_o`` of the interrupt queue to ``irq_o``
+
+Timing fixes in the RTL
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Two paths are shaped for 450 MHz. In their plain form they miss it, and the structure
+below leaves everything seen at the ports as it is.
+
+The accumulator's hold stage must add an increment to its word in the cycle the increment
+arrives, because it absorbs back-to-back requests for the same word. The path goes from the
+queue head through the row compares against every pipeline stage, the merge of pending
+increments and the saturating add. Each bank keeps its queue head in a register, loaded
+with the entry that will be at the read pointer after this cycle's pop, merges and pushes,
+so the compares start from a flop and not from the eight-way queue multiplexer. The
+saturating add finds a counter's overflow from its headroom (the inverted count) and the
+short delta, and adds the overflow to the clip count with a carry select. So the late delta
+never runs through a counter's carry chain and the 22-bit clip adder in series.
+
+The register unit checks a write to a shot count against the sum of all three counts. Each
+of the three sums is formed with the written value in its place, and the address decode
+only selects a finished compare, so the decode and the adder are not in series.
+
+What is not covered
+-------------------
+
+* No floorplan, placement, clock tree or routing, so there are no wire parasitics. Net
+  delays come only from pin loads and the buffering ABC adds. High-fanout nets, such as the
+  synchronized reset and wide enables, are not buffered yet.
+* The clock is ideal, with no uncertainty for skew or jitter.
+* No hold analysis. Without a clock tree, hold slack means little. The minimum port delays
+  are in the SDC for the stages after placement.
+* Reset recovery and removal are not timed (see Constraints).
+* Only the slow corner is run, and only the default build is synthesized. The small and wide
+  builds are not.
+* The macros are timed with the placeholder ``fakeram7`` models, which have a fixed 218 ps
+  clock-to-output delay and a 50 ps setup time.
+* The netlist is not checked for logical equivalence against the RTL.
+* The platform's adder map puts half adders of the weakest drive (``HAxp5``) into the
+  netlist although the platform lists ``xp`` cells as not to be used. They sit on some of
+  the worst paths.

@@ -1,0 +1,234 @@
+#!/usr/bin/env python3
+"""Builds the synthesis summary of bmb_tcspc from the Yosys statistics and OpenSTA reports."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+# Instance of each unit in bmb_tcspc
+UNITS = {
+    "u_ingress": "bmb_ingress",
+    "u_accum": "bmb_accum",
+    "u_peak": "bmb_peak",
+    "u_fine": "bmb_fine",
+    "u_seq": "bmb_seq",
+    "u_result": "bmb_result",
+    "u_regs": "bmb_regs",
+}
+TOP_GROUP = "bmb_tcspc (ports, reset synchronizer)"
+MACRO_PATTERN = re.compile(r"^fakeram7_\w+$")
+WORST_PATHS = 10
+
+
+class ReportError(Exception):
+    pass
+
+
+def unit_of(name):
+    """Unit of a netlist pin or port name, from the instance name ahead of the first dot."""
+    head = name.lstrip("\\").split(".", 1)[0]
+    return UNITS.get(head, TOP_GROUP)
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path.name}")
+    return path.read_text()
+
+
+def parse_single_value(path, label):
+    """report_worst_slack and report_tns: one line 'label value'."""
+    lines = [line for line in read_text(path).splitlines() if line.strip()]
+    if len(lines) != 1:
+        raise ReportError(f"{path.name}: expected one line, got {len(lines)}")
+    match = re.fullmatch(rf"{label} (-?\d+(?:\.\d+)?)", lines[0].strip())
+    if not match:
+        raise ReportError(f"{path.name}: unparsed line '{lines[0]}'")
+    return float(match.group(1))
+
+
+def parse_clock(path):
+    """report_clock_properties: the one clock clk_i and its period."""
+    match = re.search(r"^clk_i\s+(\d+(?:\.\d+)?)\s", read_text(path), re.MULTILINE)
+    if not match:
+        raise ReportError(f"{path.name}: no clock clk_i")
+    return float(match.group(1))
+
+
+def parse_summary(path):
+    """report_checks -format summary: start point, end point and slack of every endpoint."""
+    header = [r"Startpoint\s+Endpoint\s+Slack", r"-+"]
+    row = re.compile(r"(\S+) \(\S+\)\s+(\S+) \(\S+\)\s+(-?\d+\.\d)")
+    lines = [line.strip() for line in read_text(path).splitlines() if line.strip()]
+    if len(lines) <= len(header):
+        raise ReportError(f"{path.name}: no paths")
+    for line, pattern in zip(lines, header):
+        if not re.fullmatch(pattern, line):
+            raise ReportError(f"{path.name}: unexpected header line '{line}'")
+    paths = []
+    for line in lines[len(header):]:
+        match = row.fullmatch(line)
+        if not match:
+            raise ReportError(f"{path.name}: unparsed line '{line}'")
+        paths.append((match.group(1), match.group(2), float(match.group(3))))
+    return paths
+
+
+def register_of(pin):
+    """Register or macro of a pin, without the bit index and the Yosys cell suffix."""
+    name = pin.rsplit("/", 1)[0]
+    name = name.split("$", 1)[0]
+    return re.sub(r"\[\d+\]$", "", name)
+
+
+def parse_stat(path):
+    """Yosys stat -liberty: the cell total, the count of each cell type and the chip area."""
+    number = r"\d+(?:\.\d+)?(?:[eE][-+]?\d+)?"
+    total = None
+    cells = {}
+    area = None
+    lines = read_text(path).splitlines()
+    for index, line in enumerate(lines):
+        match = re.fullmatch(rf"\s+(\d+)\s+{number}\s+cells", line)
+        if match:
+            total = int(match.group(1))
+            for cell_line in lines[index + 1:]:
+                cell = re.fullmatch(rf"\s+(\d+)\s+{number}\s+(\S+)", cell_line)
+                if not cell:
+                    break
+                cells[cell.group(2)] = int(cell.group(1))
+        match = re.search(rf"Chip area for module '\\?bmb_tcspc':\s+({number})", line)
+        if match:
+            area = float(match.group(1))
+    if total is None or not cells:
+        raise ReportError(f"{path.name}: no cell table")
+    if sum(cells.values()) != total:
+        raise ReportError(f"{path.name}: cell types add up to {sum(cells.values())}, not {total}")
+    if area is None:
+        raise ReportError(f"{path.name}: no chip area of bmb_tcspc")
+    return cells, area
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--stat", required=True, type=Path, help="Yosys stat report")
+    parser.add_argument("--sta", required=True, type=Path, help="folder of the OpenSTA reports")
+    parser.add_argument("--macro-area", action="append", default=[],
+                        help="NAME=AREA of an SRAM macro, from its Liberty file")
+    parser.add_argument("--out", required=True, type=Path)
+    args = parser.parse_args()
+
+    try:
+        macro_area = {}
+        for item in args.macro_area:
+            name, value = item.split("=", 1)
+            macro_area[name] = float(value)
+        check_text = read_text(args.sta / "sta_check.txt").strip()
+        period = parse_clock(args.sta / "sta_clock.txt")
+        wns = parse_single_value(args.sta / "sta_wns.txt", "worst slack max")
+        tns = parse_single_value(args.sta / "sta_tns.txt", "tns max")
+        paths = parse_summary(args.sta / "sta_summary.txt")
+        read_text(args.sta / "sta_worst10.txt")
+        cells, area = parse_stat(args.stat)
+
+        # The summary and the totals must agree, to a rounding step per failing endpoint
+        summary_wns = min(slack for _, _, slack in paths)
+        summary_tns = sum(slack for _, _, slack in paths if slack < 0)
+        failing = sum(1 for _, _, slack in paths if slack < 0)
+        if abs(summary_wns - wns) > 0.1:
+            raise ReportError(f"worst slack {wns} but the summary's worst is {summary_wns}")
+        if abs(summary_tns - tns) > 0.05 * failing + 0.1:
+            raise ReportError(f"total negative slack {tns} but the summary adds to {summary_tns}")
+
+        macro_count = 0
+        macro_total = 0.0
+        macro_lines = []
+        for name, count in sorted(cells.items()):
+            if MACRO_PATTERN.match(name):
+                if name not in macro_area:
+                    raise ReportError(f"no Liberty area for macro {name}")
+                macro_count += count
+                macro_total += count * macro_area[name]
+                macro_lines.append(f"    {name:<20} {count:>6} x {macro_area[name]:.1f} um^2")
+    except ReportError as error:
+        print(f"synth: report FAILED: {error}", file=sys.stderr)
+        return 1
+
+    total_cells = sum(cells.values())
+    std_cells = total_cells - macro_count
+    std_area = area - macro_total
+
+    # Paths by the unit of their endpoint
+    groups = {name: [] for name in list(UNITS.values()) + [TOP_GROUP]}
+    for path in paths:
+        groups[unit_of(path[1])].append(path)
+
+    # Ten worst, one per register so that one wide register does not fill the list
+    worst = []
+    registers = set()
+    for path in sorted(paths, key=lambda path: path[2]):
+        register = register_of(path[1])
+        if register not in registers:
+            registers.add(register)
+            worst.append(path)
+        if len(worst) == WORST_PATHS:
+            break
+
+    lines = [
+        "bmb_tcspc synthesis, default build, ASAP7 slow corner (SS, 0.63 V, 100 C)",
+        f"Clock clk_i {period:.0f} ps ({1e6 / period:.0f} MHz), ideal clock, no wire parasitics",
+        "",
+        "Timing (setup)",
+        f"  worst slack            {wns:10.1f} ps",
+        f"  total negative slack   {tns:10.1f} ps",
+        f"  failing endpoints      {failing:10d} of {len(paths)}",
+        "  result                 " + ("MET" if wns >= 0 else "VIOLATED: 450 MHz is not met"),
+        "",
+        "Cells and area",
+        f"  standard cells         {std_cells:10d}   {std_area:12.1f} um^2",
+        f"  SRAM macros            {macro_count:10d}   {macro_total:12.1f} um^2",
+        *macro_lines,
+        f"  total                  {total_cells:10d}   {area:12.1f} um^2",
+        "",
+        "Setup by unit (endpoint in the unit)",
+        f"  {'unit':<40} {'endpoints':>9} {'failing':>8} {'worst ps':>9} {'TNS ps':>10}",
+    ]
+    for unit, unit_paths in groups.items():
+        slacks = [slack for _, _, slack in unit_paths]
+        if not slacks:
+            lines.append(f"  {unit:<40} {0:>9} {'-':>8} {'-':>9} {'-':>10}")
+            continue
+        unit_tns = sum(slack for slack in slacks if slack < 0)
+        unit_failing = sum(1 for slack in slacks if slack < 0)
+        lines.append(f"  {unit:<40} {len(slacks):>9} {unit_failing:>8} {min(slacks):>9.1f} "
+                     f"{unit_tns:>10.1f}")
+    lines.append("")
+    lines.append("Ten worst paths, one per register, by the unit of the endpoint")
+    for unit in groups:
+        unit_paths = [path for path in worst if unit_of(path[1]) == unit]
+        if unit_paths:
+            lines.append(f"  {unit}")
+        for start, end, slack in unit_paths:
+            lines.append(f"    {slack:8.1f} ps  from {start}")
+            lines.append(f"                 to   {end}")
+    lines.append("")
+    lines.append("Worst path into each unit")
+    for unit, unit_paths in groups.items():
+        if unit_paths:
+            start, end, slack = min(unit_paths, key=lambda path: path[2])
+            lines.append(f"  {unit}")
+            lines.append(f"    {slack:8.1f} ps  from {start}")
+            lines.append(f"                 to   {end}")
+    lines.append("")
+    lines.append("check_setup")
+    lines.extend("  " + line for line in (check_text.splitlines() or ["(no findings)"]))
+
+    text = "\n".join(lines) + "\n"
+    args.out.write_text(text)
+    print(text, end="")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
