@@ -16,8 +16,11 @@ its rising edge. There is no other clock and no clock-domain crossing.
 
 ``rst_ni`` is active low and asynchronous. Its assertion resets the block at once. Its
 release is synchronized inside the block by two flops, so the logic leaves reset on the
-second rising edge of ``clk_i`` after ``rst_ni`` goes high. While the internal reset is
-asserted:
+second rising edge of ``clk_i`` after ``rst_ni`` goes high. The internal reset is asserted
+at once when ``rst_ni`` falls. When ``rst_ni`` is already low at power-up, the flops are
+forced by its level, which a simulator without an edge on ``rst_ni`` applies only at the
+first rising edge of ``clk_i``, so the outputs below are defined from the first clock edge
+on. While the internal reset is asserted:
 
 * event lanes and markers are ignored and nothing is counted;
 * ``pready_o`` is low, so an APB transfer waits and is not taken;
@@ -29,7 +32,9 @@ per-pixel loss counters and every register to its reset value. The histogram SRA
 reset. After reset the sequencer clears both histogram halves (2,048 cycles in the default
 build) and only then reports ``STATUS.CLEARED``. A frame can start only after that. Nothing
 relies on the SRAM's power-up contents. The first cycle after reset is an ordinary cycle:
-an APB access in it completes normally and an event in it is checked and counted (it is
+an APB access in it completes normally (with one wait state when its setup phase fell
+inside reset, because the address is then decoded again) and an event in it is checked and
+counted (it is
 rejected as outside a phase, because no frame is running).
 
 An outstanding AXI burst is abandoned by reset. The interconnect must be reset together

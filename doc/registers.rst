@@ -20,6 +20,14 @@ a read of ``LOSS``, which takes one wait state: the pixel index goes to the ingr
 setup phase on, and its count arrives one cycle later. While the block is in reset
 ``PREADY`` is low.
 
+A transfer whose setup phase falls while the internal reset is asserted waits through the
+reset. Because the unit did not decode that setup phase, its first access cycle after the
+reset is used as a wait state in which the address is decoded again, and the transfer ends
+in the cycle after it. It then behaves as any other transfer. A read returns the register's
+value in the wait state (400 for ``COARSE_SHOTS`` straight after reset), ``PSLVERR`` follows
+the rules below, and a write takes effect once. A ``LOSS`` read in this situation takes two
+wait states. The same holds for a transfer whose access phase is cut by a reset.
+
 A write takes effect in the cycle after its access phase. So a read that directly follows a
 write sees the new value. Reads have no side effects, except that a read of ``IRQ_VECTOR``
 pops the interrupt queue. ``PPROT`` is ignored, and so are address bits 1:0. Bits outside
@@ -337,15 +345,32 @@ entry until the host clears the bit. An event of a disabled source sets its stat
 queues nothing, and enabling the source later does not queue a vector for it.
 
 Vectors do not go into the queue directly. Each source has a pending flag, and one pending
-vector per cycle enters the queue, the lowest source number first. So several sources that
-fire in the same cycle are queued in source order over the following cycles, one cycle
-apart, and none is lost. While its pending flag is set, a source holds at most one waiting
-vector.
+vector per cycle is offered to the queue, the lowest source number first. So several
+sources that fire in the same cycle are queued in source order over the following cycles,
+one cycle apart.
 
 The queue holds 16 vectors, and ``irq_o`` is high while it is not empty. A read of
-``IRQ_VECTOR`` returns the head with VALID set and removes it. ``IRQ_STATUS.COUNT`` is the
-number of queued vectors. A vector that meets a full queue is dropped and sets
-``IRQ_STATUS.LOST``, which stays set until the host writes 1 to bit 8.
+``IRQ_VECTOR`` returns the head with VALID set and removes it in its access phase.
+``IRQ_STATUS.COUNT`` is the number of queued vectors. ``IRQ_STATUS.LOST`` is sticky and stays
+set until the host writes 1 to bit 8.
+
+Every vector is either queued or dropped with ``IRQ_STATUS.LOST`` set. The exact rule is:
+
+* An event in cycle t marks its source pending from cycle t+1 on. The vector is offered to
+  the queue in cycle t+1, or one cycle later for each lower-numbered pending source offered
+  ahead of it. Unless lower sources are raised again in the meantime, that is at most 15
+  cycles of waiting.
+* The vector is offered once. It enters the queue if the queue holds fewer than 16 vectors
+  at that cycle or a read of ``IRQ_VECTOR`` pops the head in that same cycle. Otherwise it is
+  dropped and LOST is set. A vector is never held back to wait for room.
+* A source holds at most one pending vector. An event that raises a second vector while the
+  first is still pending (the host cleared the status bit in between) drops the second one
+  and sets LOST.
+
+For example, take a full queue and an event of a lone source in cycle 100, so its vector is
+offered in cycle 101. If the access phase of an ``IRQ_VECTOR`` read falls in cycle 101 or
+earlier, the vector is queued and ``COUNT`` is back at 16. If it falls in cycle 102 or
+later, the vector is dropped, ``COUNT`` reads 15 after the pop and LOST is set.
 
 Collisions are resolved like this:
 
@@ -355,7 +380,7 @@ Collisions are resolved like this:
 
    * - In one cycle
      - Outcome
-   * - A vector enters a full queue and a read of ``IRQ_VECTOR`` pops it
+   * - A vector is offered to a full queue and a read of ``IRQ_VECTOR`` pops it
      - Both happen. The pop frees the slot first, so the count stays 16 and nothing is lost.
    * - An event and a W1C write of its ``EVENT_STATUS`` bit
      - The set wins, so the bit stays 1, and a vector is queued. Otherwise a storm that

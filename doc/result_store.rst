@@ -181,3 +181,22 @@ every record is accounted for: the records delivered by the estimator equal
 response.
 
 The timestamp input is reserved for the record age check and is not used yet.
+
+Last-good table
+---------------
+
+The last-good table, its freshness check and the wrap sweep are specified here but are not
+built yet. The table holds each pixel's newest record whose status is good, in one-port SRAM
+behind ``bmb_sram_sp``. Each macro column of an entry carries its own SECDED code with the
+pixel index folded in, as in the histogram banks, so a single-bit error is corrected on every
+read and an entry read from the wrong row is reported as corrupt.
+
+Beside the SRAM, every entry has two flip-flops, valid and stale, both cleared by reset. A
+table update of a pixel sets its valid bit and clears its stale bit. The wrap sweep starts
+each time the timestamp crosses a multiple of 32,768 ticks. For every valid entry it reads the
+entry, corrects it, and sets the stale bit when the corrected timestamp is 16,384 ticks old or
+more. The sweep writes nothing into the SRAM, so a bit error can never remove or forge a stale
+mark. An entry whose code the sweep cannot correct is marked stale as well, because its age
+cannot be known. A read of a stale entry returns the STALE error word and never data, and a
+read of an uncorrectable entry that is not yet stale returns the CORRUPT word. An update of the same pixel in the cycle the
+sweep reads it wins, and the sweep rereads the entry.

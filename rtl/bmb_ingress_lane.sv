@@ -287,8 +287,15 @@ module bmb_ingress_lane
 `ifndef SYNTHESIS
   localparam int unsigned CheckStage = 3;
 
-  // An event at the ports is judged against phase_i exactly CheckStage cycles later
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid == $past(
+  // An event at the ports is judged against phase_i exactly CheckStage cycles later. Events
+  // presented during reset are never seen, so the check starts CheckStage cycles after it.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni, 1
+  ) && $past(
+      rst_ni, 2
+  ) && $past(
+      rst_ni, CheckStage
+  ) |-> s3_valid == $past(
       ev_valid_i, CheckStage
   ));
 

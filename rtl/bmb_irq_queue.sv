@@ -1,7 +1,9 @@
 // Interrupt queue. Each source has a sticky status bit, and an event whose bit was clear, or is
 // being cleared in the same cycle, marks the source pending if it is enabled. Pending sources
-// enter a 16-entry vector queue one per cycle, lowest source first, and irq_o is high while the
-// queue holds a vector. A push and a pop in one cycle both happen, also on a full queue.
+// are offered to a 16-entry vector queue one per cycle, lowest source first, and irq_o is high
+// while the queue holds a vector. A push and a pop in one cycle both happen, also on a full
+// queue. A vector that finds no room, or that arrives while its source still has one waiting,
+// is dropped and sets LOST.
 module bmb_irq_queue
   import bmb_pkg::*;
 (
@@ -42,6 +44,7 @@ module bmb_irq_queue
   logic pop;
   logic push_request;
   logic push;
+  logic merged;
   logic lost_q;
 
   // Status and pending. The set wins over a clear in the same cycle, and the vector is still
@@ -85,6 +88,9 @@ module bmb_irq_queue
   assign push_request = pending_q != '0;
   assign push = push_request && (!full || pop);
 
+  // A second vector of a source that is still pending cannot be held
+  assign merged = (raise & pending_q & ~pending_first) != '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q  <= '0;
@@ -100,7 +106,7 @@ module bmb_irq_queue
       end
       count_q <= count_q + CountBits'(push) - CountBits'(pop);
 
-      if (push_request && !push) begin
+      if ((push_request && !push) || merged) begin
         lost_q <= 1'b1;
       end else if (lost_clear_i) begin
         lost_q <= 1'b0;

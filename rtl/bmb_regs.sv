@@ -1,9 +1,10 @@
 // Register unit. An APB4 slave with zero wait states, except one for LOSS reads, holds the
 // runtime configuration and gives windows onto the status and tables of the other units.
 // Every transfer is decoded in its setup phase, so read data, PSLVERR and the write target
-// come from flops in the access phase, and a write takes effect in the cycle after it. The
-// error log, maintenance and injection registers sit in bmb_regs_maint, the interrupt queue
-// in bmb_irq_queue.
+// come from flops in the access phase, and a write takes effect in the cycle after it. An
+// access phase whose setup phase fell in reset gets one wait state in which it is decoded
+// again. The error log, maintenance and injection registers sit in bmb_regs_maint, the
+// interrupt queue in bmb_irq_queue.
 module bmb_regs
   import bmb_pkg::*;
 #(
@@ -214,9 +215,10 @@ module bmb_regs
   logic                               pop;
 
   // APB transfer state
-  logic                               alive_q;
   logic                               setup;
   logic                               access;
+  logic                               decode;
+  logic                               decoded_q;
   logic                               done;
   logic                               write_done;
   data_t                              prdata_q;
@@ -236,7 +238,12 @@ module bmb_regs
   logic                               value_ok;
   logic                               idle_only;
   target_e                            target;
-  logic     [       SumBits-1:0]      shots_sum;
+  logic     [       SumBits-1:0]      coarse_sum;
+  logic     [       SumBits-1:0]      gap_sum;
+  logic     [       SumBits-1:0]      fine_sum;
+  logic                               coarse_fit;
+  logic                               gap_fit;
+  logic                               fine_fit;
   logic     [       SeqBits-1:0]      shots_value;
   data_t                              base_align_mask;
   data_t                              size_align_mask;
@@ -433,29 +440,21 @@ module bmb_regs
     end
   end
 
-  // Write checks
-  always_comb begin
-    shots_sum = SumBits'(coarse_shots_q) + SumBits'(gap_shots_q) + SumBits'(fine_shots_q);
-    unique case (target)
-      WrCoarseShots: begin
-        shots_sum = SumBits'(shots_value) + SumBits'(gap_shots_q) + SumBits'(fine_shots_q);
-      end
-      WrGapShots: begin
-        shots_sum = SumBits'(coarse_shots_q) + SumBits'(shots_value) + SumBits'(fine_shots_q);
-      end
-      WrFineShots: begin
-        shots_sum = SumBits'(coarse_shots_q) + SumBits'(gap_shots_q) + SumBits'(shots_value);
-      end
-      default: ;
-    endcase
-  end
+  // Write checks. Each shot count gets its own sum with the written value in its place, so
+  // the address decode only selects a finished compare.
+  assign coarse_sum = SumBits'(shots_value) + SumBits'(gap_shots_q) + SumBits'(fine_shots_q);
+  assign gap_sum = SumBits'(coarse_shots_q) + SumBits'(shots_value) + SumBits'(fine_shots_q);
+  assign fine_sum = SumBits'(coarse_shots_q) + SumBits'(gap_shots_q) + SumBits'(shots_value);
+  assign coarse_fit = 32'(coarse_sum) < ShotsLimit;
+  assign gap_fit = 32'(gap_sum) < ShotsLimit;
+  assign fine_fit = 32'(fine_sum) < ShotsLimit;
 
   always_comb begin
     value_ok = 1'b1;
     unique case (target)
-      WrCoarseShots, WrGapShots, WrFineShots: begin
-        value_ok = (shots_value != '0) && (32'(shots_sum) < ShotsLimit);
-      end
+      WrCoarseShots: value_ok = (shots_value != '0) && coarse_fit;
+      WrGapShots: value_ok = (shots_value != '0) && gap_fit;
+      WrFineShots: value_ok = (shots_value != '0) && fine_fit;
       WrWindowTicks: value_ok = 32'(pwdata_i[TimeBits:0]) <= WindowTicksMax;
       WrFineSpan: value_ok = (pwdata_i[3:0] != '0) && (32'(pwdata_i[3:0]) <= FineSpanMax);
       WrRingBase: value_ok = !ring_enable_q && ((pwdata_i & base_align_mask) == '0);
@@ -478,9 +477,13 @@ module bmb_regs
   assign done = access && pready_o;
   assign write_done = done && pwrite_i && !pslverr_o;
 
+  // An access phase with no decoded setup phase behind it (its setup phase fell in reset, or
+  // reset cut the transfer) is held for one wait state and decoded like a setup phase.
+  assign decode = setup || (access && !decoded_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alive_q      <= 1'b0;
+      decoded_q    <= 1'b0;
       prdata_q     <= '0;
       error_q      <= 1'b0;
       idle_check_q <= 1'b0;
@@ -490,9 +493,8 @@ module bmb_regs
       loss_read_q  <= 1'b0;
       loss_wait_q  <= 1'b0;
     end else begin
-      alive_q <= 1'b1;
-
-      if (setup) begin
+      if (decode) begin
+        decoded_q <= 1'b1;
         prdata_q <= read_value;
         error_q <= !mapped || (pwrite_i && ((target == WrNone) || !value_ok || (pstrb_i != '1)));
         idle_check_q <= pwrite_i && idle_only;
@@ -500,7 +502,9 @@ module bmb_regs
         index_q <= index;
         pop_q <= !pwrite_i && (addr == AddrIrqVector) && head_valid;
         loss_read_q <= !pwrite_i && (addr[ApbAddrBits-1:TableSelectLow] == TableLoss);
+        loss_wait_q <= 1'b0;
       end else if (done) begin
+        decoded_q    <= 1'b0;
         error_q      <= 1'b0;
         idle_check_q <= 1'b0;
         target_q     <= WrNone;
@@ -515,7 +519,7 @@ module bmb_regs
     end
   end
 
-  assign pready_o = alive_q && !(loss_read_q && !loss_wait_q);
+  assign pready_o = decoded_q && !(loss_read_q && !loss_wait_q);
   assign pslverr_o = error_q || (idle_check_q && !seq_stat_i.idle);
   assign prdata_o = prdata_q;
 
@@ -680,7 +684,11 @@ module bmb_regs
 `ifndef SYNTHESIS
   // Every access phase follows a setup phase
   assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> $past(psel_i));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) access && !pready_o |=> pready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access && !decoded_q |=> decoded_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      access && decoded_q && !pready_o |=> pready_o);
+  // One completion per transfer, so a write takes effect once
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done |=> !done);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       pready_o
   ) && !$isunknown(
