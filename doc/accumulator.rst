@@ -112,13 +112,33 @@ Lane stage
 
 Each lane's request is turned into a bank and a row. When both lanes carry the same word
 in one cycle (same half, pixel and word), they become one request whose counter increments
-add up, so the same counter gets +2. Each bank has an eight-entry queue that takes up to two
+add up, so the same counter gets +2. Each bank has a 16-entry queue that takes up to two
 requests per cycle, so two lanes on different words of one bank do not block each other
 while there is room.
 
 A lane's ``inc_ready_o`` depends only on the fill level of its bank's queue. Lane 0
 needs one free entry. Lane 1 needs one free entry, or two when lane 0 targets the same bank
 with a different word. A merged pair needs one entry and is taken or refused as a whole.
+
+Queue merge
+~~~~~~~~~~~
+
+A request whose row already waits in the queue behind the head is added to that entry and
+takes no new one. The head is left out because it may be issued in the same cycle. Each
+counter of an entry has 3 bits, and an entry takes further requests only while every one
+of its counters is at most 5, so no counter of an entry goes above 7. A full entry makes
+the next request for its word open a new entry. Behind the head, a row therefore has at most
+one entry that still takes requests, and a request matches at most one entry.
+
+This matters for a hot word whose bank also sees other words. Each other word pushes the
+hot word out of the hold stage, so the hot word has to be read again while its requests keep
+arriving at almost one per cycle. Without the merge every such request took an entry of its
+own, the queue filled and ``inc_ready_o`` went low. With the merge, the hot word of the
+retroreflector case never holds more than three entries (``make test-accum``).
+
+A word collects at most four entries in the pipeline (the one that reads it and one merged
+in each of the read, syndrome and correct stages), so its pending increment per counter is
+at most 28 and fits the 5-bit field of the stages. The bank asserts both bounds.
 
 Read-modify-write pipeline
 --------------------------
@@ -303,9 +323,24 @@ holds. The named structured streams do not do this. In the unit test none of the
 ``inc_ready_o`` low. Lifting the limit would need a private one-read-one-write copy per lane,
 four times the SRAM, which the event statistics do not justify.
 
+Note that at a sustained two events per cycle a lane FIFO of the ingress never empties
+again, because each lane gets a new event every cycle and hands on at most one. Every cycle
+with ``inc_ready_o`` low adds one request to that lane's FIFO for the rest of the phase, and
+the eleventh such cycle drops an event. So what matters for the named streams is not how
+long ``inc_ready_o`` stays low at a time but whether it goes low at all.
+
+A hot word in a bank that also sees random words is served by the queue merge (see above).
+The retroreflector case of the unit test (three events in four into one bin, the rest
+uniform, two events per cycle for 900,000 events) never sees ``inc_ready_o`` low, alone or
+while the other half is scanned.
+
 Random traffic at two events per cycle into one half while the other half is scanned at full
-speed uses about three quarters of the port time. The queues then fill up now and then, and a
-lane can see ``inc_ready_o`` low for a few cycles, which the ingress lane FIFOs absorb.
+speed uses about three quarters of the port time. Random words rarely meet in a queue, so
+the merge does not help here, and the queue depth has to absorb the bursts. Eight entries
+filled often enough to drop events over a whole phase, which is why the queue has 16. Over a
+whole coarse phase of this traffic, with one scan of the other half or with scans back to
+back, the queue holds at most 10 requests and ``inc_ready_o`` never goes low (``make
+soak-accum``).
 
 Verification
 ------------
@@ -315,6 +350,13 @@ and runs it on the macro models. The testbench keeps its own scoreboard of expec
 with saturation and clip applied as specified, and checks every scanned word, every clip
 report, the ECC events and the counters. Each case prints one line, and any mismatch, assertion
 or cycle watchdog makes the run fail.
+
+The stimulus reaches the accumulator through a model of the ingress lane queues, which hold
+10 requests each. An event that finds its lane queue full is counted as dropped and never
+sent. Every case must drop nothing, except the one-bank stream, which asks more of one port
+than it can give (see Bank conflicts). A case line shows the worst lane backlog and the drops.
+``make test-accum`` also runs ``make soak-accum``, three whole coarse phases in the default
+build (last row of the table).
 
 .. list-table::
    :header-rows: 1
@@ -334,9 +376,15 @@ or cycle watchdog makes the run fail.
    * - saturation and clip
      - Counters driven past saturation, two counters of one word, a clip count driven to its
        maximum
+   * - retroreflector
+     - 450,000 cycles of two events, three in four into one bin of one pixel and the rest
+       uniform over the half, then the same stream while the other half is scanned, with the
+       worst queue fill, the longest run of ``inc_ready_o`` low, the reads of the hot word
+       and the most queue entries it held
    * - scan under traffic
-     - Random traffic into half 0 while half 1 is scanned at full speed, then a one-bank
-       stream while half 1 is scanned with backpressure, and the longest wait for a scan slot
+     - Random traffic into half 0 while half 1 is scanned at full speed, with the longest run
+       of ``inc_ready_o`` low, then a one-bank stream while half 1 is scanned with
+       backpressure, and the longest wait for a scan slot
    * - scan stop
      - Stop after three pixels, nothing delivered afterwards, the half cleared
    * - clear engine
@@ -355,3 +403,7 @@ or cycle watchdog makes the run fail.
        their flags and syndromes, a read of a word in the hold stage
    * - injection
      - A data-bit flip on a write-back, a folded-address flip on a maintenance write
+   * - whole phases
+     - 450,000 cycles of two events into half 0 while half 1 is scanned: random traffic with
+       one scan, random traffic with scans back to back, the retroreflector with scans back
+       to back, each checked by a scan of half 0 (``make soak-accum``)

@@ -60,7 +60,7 @@ module bmb_accum
   localparam int unsigned SliceCheck = hist_slice_check_bits(Cfg);
   localparam int unsigned PixelIdxBits = pixel_idx_bits(Cfg);
   localparam int unsigned WordBits = word_bits(Cfg);
-  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned QueueDepth = 16;
   localparam int unsigned CountBits = clog2(QueueDepth + 1);
   localparam int unsigned IncBits = 2;
   localparam int unsigned EventCountBits = clog2(Banks + 1);

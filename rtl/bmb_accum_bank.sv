@@ -1,14 +1,16 @@
 // One histogram bank: the request queue, the read-modify-write pipeline and the arbiter of
-// the bank's one SRAM port. A request for a word that is already in flight never reads the
-// SRAM. It merges into the stage that holds the word, so each word sits in at most one
-// stage. The hold stage keeps the newest value of its word and writes it back only when a
-// different word arrives, when its half is drained or when a maintenance access wants it.
+// the bank's one SRAM port. A new request for a word that already waits in the queue behind
+// the head adds its increments to that entry, so a hot word takes few entries. A request for
+// a word that is already in flight never reads the SRAM. It merges into the stage that holds
+// the word, so each word sits in at most one stage. The hold stage keeps the newest value of
+// its word and writes it back only when a different word arrives, when its half is drained
+// or when a maintenance access wants it.
 module bmb_accum_bank
   import bmb_pkg::*;
 #(
     parameter bmb_cfg_t Cfg = CfgDefault,
     parameter int unsigned Bank = 0,
-    parameter int unsigned QueueDepth = 8,
+    parameter int unsigned QueueDepth = 16,
     localparam int unsigned RowBits = row_bits(Cfg),
     localparam int unsigned FoldBits = fold_bits(Cfg),
     localparam int unsigned DataBits = data_bits(Cfg),
@@ -85,8 +87,16 @@ module bmb_accum_bank
   localparam int unsigned PtrBits = clog2(QueueDepth);
   localparam int unsigned PixelIdxBits = pixel_idx_bits(Cfg);
   localparam int unsigned ClipLsb = CountersPerWord * CounterBits;
-  // A word collects at most one request per cycle in each of its four stages
-  localparam int unsigned DeltaBits = 4;
+  // A queue entry takes more requests while each of its counters has room for one more push,
+  // so no counter of an entry exceeds EntryIncMax
+  localparam int unsigned EntryIncBits = 3;
+  localparam int unsigned EntryIncMax = (1 << EntryIncBits) - 1;
+  // A lane pair on one word adds one per lane to a counter
+  localparam int unsigned PushIncMax = Lanes;
+  localparam logic [EntryIncBits-1:0] MergeLimit = EntryIncBits'(EntryIncMax - PushIncMax);
+  // A word collects at most one entry in each of its four stages
+  localparam int unsigned StageEntries = 4;
+  localparam int unsigned DeltaBits = clog2(StageEntries * EntryIncMax + 1);
   localparam int unsigned OverBits = DeltaBits + 2;
   localparam logic [CounterBits:0] CounterMax = {1'b0, {CounterBits{1'b1}}};
   localparam logic [ClipBits:0] ClipMax = {1'b0, {ClipBits{1'b1}}};
@@ -100,12 +110,39 @@ module bmb_accum_bank
 
   typedef logic [CountersPerWord-1:0][DeltaBits-1:0] delta_t;
 
+  typedef logic [CountersPerWord-1:0][EntryIncBits-1:0] entry_inc_t;
+
   typedef struct packed {
     logic [RowBits-1:0] row;
-    logic [CountersPerWord-1:0][IncBits-1:0] inc;
+    entry_inc_t inc;
   } entry_t;
 
-  function automatic delta_t widen(logic [CountersPerWord-1:0][IncBits-1:0] inc);
+  function automatic entry_inc_t widen_push(logic [CountersPerWord-1:0][IncBits-1:0] inc);
+    entry_inc_t wide;
+    for (int c = 0; c < CountersPerWord; c++) begin
+      wide[c] = EntryIncBits'(inc[c]);
+    end
+    return wide;
+  endfunction
+
+  function automatic entry_inc_t add_entry(entry_inc_t a, entry_inc_t b);
+    entry_inc_t sum;
+    for (int c = 0; c < CountersPerWord; c++) begin
+      sum[c] = a[c] + b[c];
+    end
+    return sum;
+  endfunction
+
+  function automatic logic has_room(entry_inc_t inc);
+    logic room;
+    room = 1'b1;
+    for (int c = 0; c < CountersPerWord; c++) begin
+      room &= inc[c] <= MergeLimit;
+    end
+    return room;
+  endfunction
+
+  function automatic delta_t widen(entry_inc_t inc);
     delta_t delta;
     for (int c = 0; c < CountersPerWord; c++) begin
       delta[c] = DeltaBits'(inc[c]);
@@ -122,56 +159,122 @@ module bmb_accum_bank
   endfunction
 
   // Saturating add of four counters. What saturation throws away goes to the clip count.
+  // A counter's overflow comes from its headroom (the inverted count) and the delta, not from
+  // the carry of its sum, and the clip count takes the overflow through a carry select. This
+  // keeps the late delta off long carry chains, because the hold stage needs the result in
+  // the cycle its increment arrives.
   function automatic logic [DataBits-1:0] add_saturating(logic [DataBits-1:0] word, delta_t delta);
     logic [DataBits-1:0] result;
-    logic [CounterBits:0] sum;
+    logic [CounterBits-1:0] count;
+    logic [CounterBits-1:0] headroom;
+    logic saturate;
+    delta_t excess;
     logic [OverBits-1:0] over;
-    logic [ClipBits:0] clip;
+    logic [ClipBits-1:0] clip;
+    logic [OverBits:0] clip_low;
+    logic [ClipBits-OverBits-1:0] clip_high;
     result = word;
-    over   = '0;
     for (int c = 0; c < CountersPerWord; c++) begin
-      sum = {1'b0, word[c*CounterBits+:CounterBits]} + (CounterBits + 1)'(delta[c]);
-      if (sum > CounterMax) begin
-        result[c*CounterBits+:CounterBits] = CounterMax[CounterBits-1:0];
-        over = over + OverBits'(sum - CounterMax);
-      end else begin
-        result[c*CounterBits+:CounterBits] = sum[CounterBits-1:0];
-      end
+      count = word[c*CounterBits+:CounterBits];
+      headroom = ~count;
+      saturate = (headroom[CounterBits-1:DeltaBits] == '0) && (headroom[DeltaBits-1:0] < delta[c]);
+      excess[c] = saturate ? delta[c] - headroom[DeltaBits-1:0] : '0;
+      result[c*CounterBits+:CounterBits] = saturate ? CounterMax[CounterBits-1:0]
+          : count + CounterBits'(delta[c]);
     end
-    clip = {1'b0, word[ClipLsb+:ClipBits]} + (ClipBits + 1)'(over);
-    result[ClipLsb+:ClipBits] = (clip > ClipMax) ? ClipMax[ClipBits-1:0] : clip[ClipBits-1:0];
+
+    // Adder tree over the four excesses
+    over = (OverBits'(excess[0]) + OverBits'(excess[1]))
+        + (OverBits'(excess[2]) + OverBits'(excess[3]));
+
+    // Clip count: low bits add, high bits increment on their carry
+    clip = word[ClipLsb+:ClipBits];
+    clip_low = {1'b0, clip[OverBits-1:0]} + (OverBits + 1)'(over);
+    clip_high = clip[ClipBits-1:OverBits];
+    if (!clip_low[OverBits]) begin
+      result[ClipLsb+:ClipBits] = {clip_high, clip_low[OverBits-1:0]};
+    end else if (&clip_high) begin
+      result[ClipLsb+:ClipBits] = ClipMax[ClipBits-1:0];
+    end else begin
+      result[ClipLsb+:ClipBits] = {clip_high + 1'b1, clip_low[OverBits-1:0]};
+    end
     return result;
   endfunction
 
   // Request queue
-  entry_t                  queue_q       [QueueDepth];
-  logic   [QueueDepth-1:0] entry_valid_q;
-  logic   [   PtrBits-1:0] read_ptr_q;
-  logic   [   PtrBits-1:0] write_ptr_q;
-  logic   [ CountBits-1:0] count_q;
-  entry_t                  head;
-  logic                    head_valid;
-  logic                    pop;
-  entry_t                  push_first;
-  entry_t                  push_second;
+  entry_t                                      queue_q       [QueueDepth];
+  logic       [QueueDepth-1:0]                 entry_valid_q;
+  logic       [   PtrBits-1:0]                 read_ptr_q;
+  logic       [   PtrBits-1:0]                 write_ptr_q;
+  logic       [ CountBits-1:0]                 count_q;
+  entry_t                                      head;
+  logic                                        head_valid;
+  logic                                        pop;
+  entry_inc_t [           1:0]                 push_inc;
+  logic       [QueueDepth-1:0]                 mergeable;
+  logic       [           1:0][QueueDepth-1:0] merge_hit;
+  logic       [           1:0]                 fresh;
+  entry_inc_t [QueueDepth-1:0]                 merged_inc;
+  entry_t                                      fresh_first;
+  entry_t                                      fresh_second;
 
-  assign head = queue_q[read_ptr_q];
-  assign head_valid = entry_valid_q[read_ptr_q];
   assign queue_count_o = count_q;
 
+  // Merge into a waiting entry of the same row. The head is left out because it may be
+  // issued in this cycle, so at most one other entry per row has room and the hits are
+  // one-hot. The two pushes of a cycle are different words and so different rows.
   always_comb begin
-    push_first.row  = push_valid_i[0] ? push_row_i[0] : push_row_i[1];
-    push_first.inc  = push_valid_i[0] ? push_inc_i[0] : push_inc_i[1];
-    push_second.row = push_row_i[1];
-    push_second.inc = push_inc_i[1];
+    for (int lane = 0; lane < 2; lane++) begin
+      push_inc[lane] = widen_push(push_inc_i[lane]);
+    end
+    for (int entry = 0; entry < QueueDepth; entry++) begin
+      mergeable[entry] = entry_valid_q[entry] && (PtrBits'(entry) != read_ptr_q) &&
+          has_room(queue_q[entry].inc);
+      for (int lane = 0; lane < 2; lane++) begin
+        merge_hit[lane][entry] = push_valid_i[lane] && mergeable[entry]
+            && (queue_q[entry].row == push_row_i[lane]);
+      end
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      fresh[lane] = push_valid_i[lane] && !(|merge_hit[lane]);
+    end
+  end
+
+  for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_merge
+    entry_inc_t sum_first;
+    entry_inc_t sum_second;
+
+    assign sum_first  = add_entry(queue_q[entry].inc, push_inc[0]);
+    assign sum_second = add_entry(queue_q[entry].inc, push_inc[1]);
+
+    always_comb begin
+      if (merge_hit[0][entry]) begin
+        merged_inc[entry] = sum_first;
+      end else if (merge_hit[1][entry]) begin
+        merged_inc[entry] = sum_second;
+      end else begin
+        merged_inc[entry] = queue_q[entry].inc;
+      end
+    end
+  end
+
+  // Requests that found no entry take new ones in lane order
+  always_comb begin
+    fresh_first.row  = fresh[0] ? push_row_i[0] : push_row_i[1];
+    fresh_first.inc  = fresh[0] ? push_inc[0] : push_inc[1];
+    fresh_second.row = push_row_i[1];
+    fresh_second.inc = push_inc[1];
   end
 
   always_ff @(posedge clk_i) begin
-    if (|push_valid_i) begin
-      queue_q[write_ptr_q] <= push_first;
+    for (int entry = 0; entry < QueueDepth; entry++) begin
+      queue_q[entry].inc <= merged_inc[entry];
     end
-    if (&push_valid_i) begin
-      queue_q[write_ptr_q+PtrBits'(1)] <= push_second;
+    if (|fresh) begin
+      queue_q[write_ptr_q] <= fresh_first;
+    end
+    if (&fresh) begin
+      queue_q[write_ptr_q+PtrBits'(1)] <= fresh_second;
     end
   end
 
@@ -186,17 +289,64 @@ module bmb_accum_bank
         entry_valid_q[read_ptr_q] <= 1'b0;
         read_ptr_q <= read_ptr_q + PtrBits'(1);
       end
-      if (|push_valid_i) begin
+      if (|fresh) begin
         entry_valid_q[write_ptr_q] <= 1'b1;
       end
-      if (&push_valid_i) begin
+      if (&fresh) begin
         entry_valid_q[write_ptr_q+PtrBits'(1)] <= 1'b1;
       end
-      write_ptr_q <= write_ptr_q + PtrBits'(push_valid_i[0]) + PtrBits'(push_valid_i[1]);
-      count_q <= count_q + CountBits'(push_valid_i[0]) + CountBits'(push_valid_i[1])
-          - CountBits'(pop);
+      write_ptr_q <= write_ptr_q + PtrBits'(fresh[0]) + PtrBits'(fresh[1]);
+      count_q <= count_q + CountBits'(fresh[0]) + CountBits'(fresh[1]) - CountBits'(pop);
     end
   end
+
+  // Head register. It holds the entry at the read pointer as it will be after this cycle's
+  // pop, merges and pushes, so the stage compares start from a flop and not from the queue
+  // multiplexer. Both candidates are ready before pop settles.
+  logic   [PtrBits-1:0] next_ptr;
+  entry_t               stay_entry;
+  logic                 stay_valid;
+  entry_t               next_entry;
+  logic                 next_valid;
+  entry_t               head_q;
+  logic                 head_valid_q;
+
+  assign next_ptr = read_ptr_q + PtrBits'(1);
+
+  always_comb begin
+    stay_entry = queue_q[read_ptr_q];
+    stay_valid = entry_valid_q[read_ptr_q];
+    if (|fresh && (write_ptr_q == read_ptr_q)) begin
+      stay_entry = fresh_first;
+      stay_valid = 1'b1;
+    end
+
+    next_entry.row = queue_q[next_ptr].row;
+    next_entry.inc = merged_inc[next_ptr];
+    next_valid = entry_valid_q[next_ptr];
+    if (|fresh && (write_ptr_q == next_ptr)) begin
+      next_entry = fresh_first;
+      next_valid = 1'b1;
+    end else if (&fresh && (write_ptr_q + PtrBits'(1) == next_ptr)) begin
+      next_entry = fresh_second;
+      next_valid = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else begin
+      head_valid_q <= pop ? next_valid : stay_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_q <= pop ? next_entry : stay_entry;
+  end
+
+  assign head = head_q;
+  assign head_valid = head_valid_q;
 
   // Pipeline stages after the read
   logic                                  read1_valid_q;
@@ -575,10 +725,67 @@ module bmb_accum_bank
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    CountBits'(push_valid_i[0]) + CountBits'(push_valid_i[1])
                    <= CountBits'(QueueDepth) - count_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   push_valid_i[1] |-> !(push_valid_i[0] && push_row_i[0] == push_row_i[1]));
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == CountBits'($countones(
       entry_valid_q
   )));
   assert property (@(posedge clk_i) disable iff (!rst_ni) (count_q != 0) == head_valid);
+
+  // The head register mirrors the queue entry at the read pointer
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   head_valid_q == entry_valid_q[read_ptr_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   head_valid_q |-> head_q == queue_q[read_ptr_q]);
+
+  // Merges: one entry per push, never the head, and no counter of an entry past its limit
+  for (genvar lane = 0; lane < 2; lane++) begin : g_push_check
+    for (genvar c = 0; c < CountersPerWord; c++) begin : g_counter
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       push_valid_i[lane] |-> int'(push_inc_i[lane][c]) <= int'(PushIncMax));
+    end
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(merge_hit[lane]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !merge_hit[lane][read_ptr_q]);
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (merge_hit[0] & merge_hit[1]) == '0);
+
+  for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_entry_check
+    for (genvar c = 0; c < CountersPerWord; c++) begin : g_counter
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       merge_hit[0][entry] |->
+                       int'(queue_q[entry].inc[c]) + int'(push_inc[0][c]) <= int'(EntryIncMax));
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       merge_hit[1][entry] |->
+                       int'(queue_q[entry].inc[c]) + int'(push_inc[1][c]) <= int'(EntryIncMax));
+    end
+
+    // Behind the head, a row has at most one entry with room
+    for (genvar other = entry + 1; other < QueueDepth; other++) begin : g_pair
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       !(mergeable[entry] && mergeable[other]
+                         && queue_q[entry].row == queue_q[other].row));
+    end
+  end
+
+  // Increments collected in the stages fit the delta field
+  function automatic logic fits(delta_t a, entry_inc_t b);
+    logic ok;
+    ok = 1'b1;
+    for (int c = 0; c < CountersPerWord; c++) begin
+      ok &= int'(a[c]) + int'(b[c]) < (1 << DeltaBits);
+    end
+    return ok;
+  endfunction
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) match_read1 |-> fits(
+      read1_delta_q, head.inc
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) match_syn |-> fits(
+      syn_delta_q, head.inc
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) match_fix |-> fits(
+      fix_delta_q, head.inc
+  ));
 
   // A word is in at most one stage
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

@@ -20,6 +20,8 @@ module tb_accum
   localparam int CounterBits = int'(Cfg.CounterBits);
   localparam int RowsPerHalf = 1 << (RowBits - 1);
   localparam int SlotPeriod = 16;
+  // Requests a lane of the ingress holds in front of the accumulator (skid buffer and FIFO)
+  localparam int LaneDepth = 10;
   localparam int WaitLimit = 200_000;
   localparam longint WatchdogCycles = 4_000_000;
 
@@ -207,13 +209,15 @@ module tb_accum
   endtask
 
   // Port activity of each bank
-  logic [Banks-1:0] bank_read;
-  logic [Banks-1:0] bank_scan_req;
-  logic [Banks-1:0] bank_scan_grant;
+  logic [Banks-1:0]              bank_read;
+  logic [Banks-1:0][RowBits-1:0] bank_row;
+  logic [Banks-1:0]              bank_scan_req;
+  logic [Banks-1:0]              bank_scan_grant;
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_probe
     assign bank_read[bank] = dut.g_bank[bank].u_bank.sram_req
         && !dut.g_bank[bank].u_bank.sram_write;
+    assign bank_row[bank] = dut.g_bank[bank].u_bank.sram_row;
     assign bank_scan_req[bank] = dut.scan_req[bank];
     assign bank_scan_grant[bank] = dut.scan_grant[bank];
   end
@@ -227,6 +231,7 @@ module tb_accum
     StreamStride,
     StreamSameWord,
     StreamBank,
+    StreamRetro,
     StreamList
   } stream_e;
 
@@ -241,8 +246,15 @@ module tb_accum
   inc_req_t list_q                  [    $];
   int       bank_pixels             [    $];
   int       bank_words              [    $];
-  inc_req_t lane_req                [Lanes];
-  bit       lane_pending            [Lanes];
+  int       hot_pixel = 0;
+  int       hot_word = 0;
+  int       hot_counter = 0;
+  int       hot_bank = 0;
+  int       hot_row = 0;
+
+  // Lane queues of the ingress, modelled with their depth: an event that finds its lane
+  // full is dropped there and never reaches the accumulator
+  inc_req_t lane_queue              [Lanes] [$];
 
   // Stream statistics
   int       max_queue = 0;
@@ -251,6 +263,17 @@ module tb_accum
   longint   reads = 0;
   int       scan_wait               [Banks];
   int       max_scan_wait = 0;
+  int       max_backlog = 0;
+  longint   drops = 0;
+  // Only the one-bank stream, which asks more of one port than it has, may drop
+  bit       drops_allowed = 0;
+  longint   unplanned_drops = 0;
+  longint   reported_drops = 0;
+  int       low_run                 [Lanes];
+  int       max_low_run = 0;
+  longint   hot_reads = 0;
+  longint   merges = 0;
+  int       max_hot_entries = 0;
 
   function automatic inc_req_t make_req(int half, int pixel, int word, int counter);
     inc_req_t request = '0;
@@ -264,6 +287,12 @@ module tb_accum
 
   function automatic int pick_half();
     return (stream_half == 2) ? int'($urandom % 2) : stream_half;
+  endfunction
+
+  // Three events in four hit one bin of one pixel, the rest are spread over the half
+  function automatic inc_req_t retro_event();
+    if ($urandom % 4 != 0) return make_req(stream_half, hot_pixel, hot_word, hot_counter);
+    return make_req(stream_half, $urandom % Pixels, $urandom % Words, $urandom % 4);
   endfunction
 
   function automatic void next_pair(output inc_req_t first, output inc_req_t second,
@@ -306,6 +335,10 @@ module tb_accum
         index  = (index + 1) % bank_pixels.size();
         second = make_req(stream_half, bank_pixels[index], bank_words[index], $urandom % 4);
       end
+      StreamRetro: begin
+        first  = retro_event();
+        second = retro_event();
+      end
       StreamList: begin
         first = list_q.pop_front();
         second_valid = 0;
@@ -317,6 +350,25 @@ module tb_accum
     endcase
     stream_step++;
   endfunction
+
+  // Requests merged into waiting queue entries, and the entries holding the hot word
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_merge_probe
+    always @(posedge clk) begin
+      int hot_entries;
+      if (rst_n) begin
+        merges += $countones(dut.g_bank[bank].u_bank.merge_hit);
+        if (stream_mode == StreamRetro && bank == hot_bank) begin
+          hot_entries = 0;
+          foreach (dut.g_bank[bank].u_bank.entry_valid_q[entry]) begin
+            if (dut.g_bank[bank].u_bank.entry_valid_q[entry]
+                && int'(dut.g_bank[bank].u_bank.queue_q[entry].row) == hot_row)
+              hot_entries++;
+          end
+          if (hot_entries > max_hot_entries) max_hot_entries = hot_entries;
+        end
+      end
+    end
+  end
 
   // Scan checking
   bit     scan_checking = 0;
@@ -452,21 +504,33 @@ module tb_accum
       $fatal(1);
     end
     if (rst_n) begin
+      int occupancy[Lanes];
+      inc_req_t offer[Lanes];
+      bit offer_valid[Lanes];
       for (int lane = 0; lane < Lanes; lane++) begin
+        occupancy[lane] = lane_queue[lane].size();
         if (inc_valid[lane]) begin
           if (inc_ready[lane]) begin
             sb.add(inc[lane].half, int'(inc[lane].pixel), int'(inc[lane].word),
                    int'(inc[lane].counter));
             accepted++;
-            lane_pending[lane] = 0;
+            void'(lane_queue[lane].pop_front());
+            low_run[lane] = 0;
           end else begin
             ready_low = 1;
+            low_run[lane]++;
+            if (low_run[lane] > max_low_run) max_low_run = low_run[lane];
           end
+        end else begin
+          low_run[lane] = 0;
         end
       end
       for (int bank = 0; bank < Banks; bank++) begin
         if (int'(dut.queue_count[bank]) > max_queue) max_queue = int'(dut.queue_count[bank]);
         if (bank_read[bank]) reads++;
+        if (stream_mode == StreamRetro && bank == hot_bank && bank_read[bank]
+            && int'(bank_row[bank]) == hot_row)
+          hot_reads++;
         if (bank_scan_req[bank] && !bank_scan_grant[bank]) begin
           scan_wait[bank]++;
           if (scan_wait[bank] > max_scan_wait) max_scan_wait = scan_wait[bank];
@@ -481,14 +545,28 @@ module tb_accum
       if (clip_valid) check_clip(clip);
       if (ecc_valid) ecc_log.push_back(ecc);
 
-      if (!lane_pending[0] && !lane_pending[1] && stream_mode != StreamOff && stream_pairs > 0)
-      begin
-        next_pair(lane_req[0], lane_req[1], lane_pending[0], lane_pending[1]);
+      // New events join their lane queue, which had no room if it was full at the start of
+      // the cycle, as in the ingress whose skid buffer ready is registered
+      if (stream_mode != StreamOff && stream_pairs > 0) begin
+        next_pair(offer[0], offer[1], offer_valid[0], offer_valid[1]);
         stream_pairs--;
         if (stream_mode == StreamList && list_q.size() == 0) stream_pairs = 0;
+        for (int lane = 0; lane < Lanes; lane++) begin
+          if (offer_valid[lane]) begin
+            if (occupancy[lane] >= LaneDepth) begin
+              drops++;
+              if (!drops_allowed) unplanned_drops++;
+            end else begin
+              lane_queue[lane].push_back(offer[lane]);
+            end
+          end
+        end
       end
-      inc_valid <= {lane_pending[1], lane_pending[0]};
-      inc <= {lane_req[1], lane_req[0]};
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (lane_queue[lane].size() > max_backlog) max_backlog = lane_queue[lane].size();
+        inc_valid[lane] <= lane_queue[lane].size() != 0;
+        inc[lane] <= (lane_queue[lane].size() != 0) ? lane_queue[lane][0] : '0;
+      end
       scan_ready <= scan_backpressure ? ($urandom % 2 == 0) : 1'b1;
     end
   end
@@ -500,7 +578,7 @@ module tb_accum
 
   task automatic wait_stream_done();
     int waited = 0;
-    while (stream_pairs > 0 || lane_pending[0] || lane_pending[1]) begin
+    while (stream_pairs > 0 || lane_queue[0].size() != 0 || lane_queue[1].size() != 0) begin
       @(posedge clk);
       waited++;
       if (waited > 4 * WaitLimit) begin
@@ -517,6 +595,12 @@ module tb_accum
     ready_low = 0;
     reads = 0;
     max_scan_wait = 0;
+    max_backlog = 0;
+    drops = 0;
+    max_low_run = 0;
+    hot_reads = 0;
+    merges = 0;
+    max_hot_entries = 0;
   endtask
 
   task automatic run_stream(stream_e mode, int pairs);
@@ -640,6 +724,10 @@ module tb_accum
   endtask
 
   function automatic void report(string name, int errors_before, string detail);
+    if (unplanned_drops != reported_drops) begin
+      fail($sformatf("%s: %0d events dropped", name, unplanned_drops - reported_drops));
+      reported_drops = unplanned_drops;
+    end
     $display("%-26s %s  %s", name, (errors == errors_before) ? "PASS" : "FAIL", detail);
   endfunction
 
@@ -649,7 +737,16 @@ module tb_accum
   endfunction
 
   function automatic string stream_note();
-    return $sformatf("max queue %0d, ready low %s", max_queue, yes_no(ready_low));
+    string low = yes_no(ready_low);
+    return $sformatf(
+        "max queue %0d, ready low %s, backlog %0d, drops %0d", max_queue, low, max_backlog, drops
+    );
+  endfunction
+
+  // Events lost at a full lane queue of the ingress
+  function automatic void check_drops(string name);
+    if (drops != 0) fail($sformatf("%s: %0d events dropped at a full lane queue", name, drops));
+    reported_drops = unplanned_drops;
   endfunction
 
   // Tests
@@ -687,6 +784,7 @@ module tb_accum
     stream_half = 2;
     run_stream(StreamRandom, 8000);
     drain_halves(2'b11);
+    check_drops("random traffic");
     report("random traffic", first_error, stream_note());
     run_scan(0, 0, -1, scan_cycles);
     run_scan(1, 1, -1, scan_cycles);
@@ -703,6 +801,7 @@ module tb_accum
     drain_halves(2'b11);
     stream_reads = reads;
     if (ready_low) fail($sformatf("%s: a lane saw ready low", name));
+    check_drops(name);
     run_scan(half, 0, -1, scan_cycles);
     report(name, first_error, $sformatf(
            "%s, %0d SRAM reads for %0d pairs", stream_note(), stream_reads, pairs));
@@ -726,6 +825,7 @@ module tb_accum
       stream_pixel  = stride % Pixels;
       stream_stride = stride;
       run_stream(StreamStride, 200);
+      check_drops($sformatf("stride %0d", stride));
       if (max_queue > worst) worst = max_queue;
       if (ready_low) low_strides = {low_strides, $sformatf(" %0d", stride)};
     end
@@ -775,6 +875,92 @@ module tb_accum
            "counter max %0d, clip max %0d", max_count, (1 << ClipBits) - 1));
   endtask
 
+  // The retroreflector's bin, in half 0
+  function automatic void set_hot_word();
+    hot_pixel = Pixels / 3;
+    hot_word = Words / 4 + 3;
+    hot_counter = 1;
+    hot_bank = tb_bank(hot_pixel, hot_word);
+    hot_row = tb_row(0, hot_pixel, hot_word);
+  endfunction
+
+  // A saturating retroreflector: a whole coarse phase at two events per cycle, three in four
+  // into one bin, alone and while the other half is scanned
+  task automatic test_retroreflector();
+    int first_error = errors;
+    int scan_cycles;
+    int phase_pairs = 450_000;
+    string note;
+    set_hot_word();
+    reset_stats();
+    stream_half = 0;
+    run_stream(StreamRetro, phase_pairs);
+    drain_halves(2'b11);
+    check_drops("retroreflector");
+    note = $sformatf(
+        "%s, longest ready low %0d, %0d hot word reads, %0d merges, hot word in %0d entries",
+        stream_note(),
+        max_low_run,
+        hot_reads,
+        merges,
+        max_hot_entries
+    );
+    run_scan(0, 0, -1, scan_cycles);
+    report("retroreflector", first_error, note);
+
+    // Refill half 1, then the same stream while half 1 is scanned at full speed
+    first_error = errors;
+    stream_half = 1;
+    run_stream(StreamRandom, 4000);
+    drain_halves(2'b11);
+    reset_stats();
+    stream_half  = 0;
+    stream_step  = 0;
+    stream_pairs = 1 << 30;
+    stream_mode  = StreamRetro;
+    run_scan(1, 0, -1, scan_cycles);
+    stream_pairs = 0;
+    wait_stream_done();
+    drain_halves(2'b11);
+    check_drops("retroreflector under a scan");
+    note = $sformatf(
+        "%s, longest ready low %0d, %0d hot word reads, %0d merges, hot word in %0d entries",
+        stream_note(),
+        max_low_run,
+        hot_reads,
+        merges,
+        max_hot_entries
+    );
+    run_scan(0, 0, -1, scan_cycles);
+    report("retroreflector, scan", first_error, note);
+  endtask
+
+  // A whole coarse phase of a stream into half 0 while half 1 is scanned once or all the time
+  task automatic soak(string name, stream_e mode, bit scan_always);
+    int first_error = errors;
+    int scan_cycles;
+    int scans = 0;
+    string note;
+    stream_half = 1;
+    run_stream(StreamRandom, 4000);
+    drain_halves(2'b11);
+    reset_stats();
+    stream_half  = 0;
+    stream_step  = 0;
+    stream_pairs = 450_000;
+    stream_mode  = mode;
+    do begin
+      run_scan(1, 0, -1, scan_cycles);
+      scans++;
+    end while (scan_always && stream_pairs > 0);
+    wait_stream_done();
+    drain_halves(2'b11);
+    check_drops(name);
+    note = $sformatf("%0d scans, %s, longest ready low %0d", scans, stream_note(), max_low_run);
+    run_scan(0, 0, -1, scan_cycles);
+    report(name, first_error, note);
+  endtask
+
   // The scan of one half under full traffic into the other
   task automatic test_scan_under_traffic();
     int first_error = errors;
@@ -796,11 +982,13 @@ module tb_accum
     stream_pairs = 0;
     wait_stream_done();
     random_wait = max_scan_wait;
+    check_drops("random traffic under a scan");
     note = $sformatf(
-        "under random traffic: scan %0d cycles, max slot wait %0d, %s",
+        "under random traffic: scan %0d cycles, max slot wait %0d, %s, longest ready low %0d",
         scan_cycles,
         random_wait,
-        stream_note()
+        stream_note(),
+        max_low_run
     );
 
     // Refill, then a stream that keeps bank 0 saturated, consumer with backpressure
@@ -816,13 +1004,15 @@ module tb_accum
         bank_words.push_back(group * 8 + (0 ^ tb_bank(pixel, group * 8)));
       end
     end
-    stream_half  = 0;
-    stream_step  = 0;
-    stream_pairs = 1 << 30;
-    stream_mode  = StreamBank;
+    stream_half   = 0;
+    stream_step   = 0;
+    stream_pairs  = 1 << 30;
+    stream_mode   = StreamBank;
+    drops_allowed = 1;
     run_scan(1, 1, -1, hostile_cycles);
     stream_pairs = 0;
     wait_stream_done();
+    drops_allowed = 0;
     if (max_scan_wait > SlotPeriod) begin
       fail($sformatf("scan waited %0d cycles for a bank slot", max_scan_wait));
     end
@@ -832,13 +1022,14 @@ module tb_accum
     drain_halves(2'b11);
     run_scan(0, 0, -1, scan_cycles);
     report("scan under traffic", first_error, $sformatf(
-           "%s; one-bank stream: scan %0d cycles, max slot wait %0d, ready low %s",
+           "%s; one-bank stream: scan %0d cycles, max slot wait %0d, ready low %s, drops %0d",
            note,
            hostile_cycles,
            max_scan_wait,
            yes_no(
                ready_low
-           )
+           ),
+           drops
            ));
   endtask
 
@@ -1207,6 +1398,7 @@ module tb_accum
 
   initial begin
     int seed = 1;
+    int clear_cycles;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     sb = new(CounterBits);
@@ -1218,27 +1410,44 @@ module tb_accum
     rst_n <= 1'b1;
     wait_cycles(2);
 
-    test_clear_after_reset();
-    test_random();
-    test_one_bin();
-    stream_word = 9;
-    stream_counter = 1;
-    structured("every pixel in one bin", StreamPixels, 4000, 1);
-    stream_pixel  = 3;
-    stream_stride = 1;
-    structured("one pixel over all bins", StreamStride, 4000, 0);
-    test_strides();
-    structured("same word on both lanes", StreamSameWord, 4000, 0);
-    test_saturation();
-    test_scan_under_traffic();
-    test_scan_stop();
-    test_clear_engine();
-    test_single_bit();
-    test_double_bit();
-    test_stuck_address();
-    test_maintenance();
-    test_injection();
+    // Whole coarse phases (make soak-accum)
+    if ($test$plusargs("soak")) begin
+      set_hot_word();
+      clear_halves(2'b11, clear_cycles);
+      soak("random phase, one scan", StreamRandom, 0);
+      soak("random phase, scans", StreamRandom, 1);
+      soak("retroreflector, scans", StreamRetro, 1);
+    end else begin
+      test_clear_after_reset();
+      test_random();
+      test_one_bin();
+      stream_word = 9;
+      stream_counter = 1;
+      structured("every pixel in one bin", StreamPixels, 4000, 1);
+      stream_pixel  = 3;
+      stream_stride = 1;
+      structured("one pixel over all bins", StreamStride, 4000, 0);
+      test_strides();
+      structured("same word on both lanes", StreamSameWord, 4000, 0);
+      test_saturation();
+      test_retroreflector();
+      test_scan_under_traffic();
+      test_scan_stop();
+      test_clear_engine();
+      test_single_bit();
+      test_double_bit();
+      test_stuck_address();
+      test_maintenance();
+      test_injection();
+    end
+    finish_run();
+  end
 
+  task automatic finish_run();
+    if (unplanned_drops != reported_drops) begin
+      fail($sformatf(
+           "%0d events dropped outside the one-bank stream", unplanned_drops - reported_drops));
+    end
     if (errors == 0) begin
       $display("TB_ACCUM PASS build %0d, %0d cycles, %0d increments", Build, cycle, accepted);
       $finish;
@@ -1246,6 +1455,6 @@ module tb_accum
       $display("TB_ACCUM FAIL build %0d, %0d errors", Build, errors);
       $fatal(1);
     end
-  end
+  endtask
 
 endmodule
