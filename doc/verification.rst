@@ -1,0 +1,474 @@
+Verification
+============
+
+We check the block at two levels. The accumulator and the fine estimator, the two hardest
+units, have testbenches of their own (``make test-accum`` and ``make test-fine``, described
+in :doc:`accumulator` and :doc:`fine`). Everything else is checked at the top level, where a
+SystemVerilog testbench drives ``bmb_tcspc`` through its ports exactly as a sensor, a host and
+a DRAM would, and compares what comes out with a transaction-level reference model written
+from the specification. The top-level testbench is the subject of this document.
+
+Environment
+-----------
+
+The testbench runs under Verilator with ``--timing``, classes and mailboxes, and no UVM. It
+starts from random initial state (``+verilator+rand+reset+2`` with a fixed seed). The clock
+is 450 MHz. ``rst_ni`` is pulled low a quarter period before the first clock edge, so every
+asynchronous reset with a falling edge behind it fires whatever the random state.
+
+The random state can also start the internal reset (the output of the reset synchronizer)
+low. It then has no falling edge, and the flops behind it are reset only by the first rising
+edge of the clock, as :doc:`interface` (Clock and reset) allows. At that edge anything
+sampled is random, so the testbench switches assertions off at time 0 (``$assertoff``) and
+back on once the first rising edge with ``rst_ni`` low has passed (``$asserton``). Its own
+checks of the outputs in reset (no AXI valid or BREADY, no PREADY, ``irq_o`` low while
+``rst_ni`` is low) and the channel monitor start from the second edge as well. A run with
+``+verilator+noassert`` keeps the design's assertions off throughout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - ``dv/tb/bmb_tb_top.sv``
+     - Clock, reset, the block, the lane and marker drivers, the per-edge acceptance
+       bookkeeping, the checks of the outputs in reset and the cycle watchdog
+   * - ``dv/tb/bmb_tb_if.sv``
+     - Pin bundle of every port
+   * - ``dv/tb/bmb_tb_pkg.sv``
+     - The classes below (``bmb_tb_stim.svh``, ``bmb_tb_bus.svh``, ``bmb_tb_sb.svh``,
+       ``bmb_tb_regmap.svh``)
+   * - ``dv/tb/bmb_tb_chan_mon.sv``
+     - Monitor bound into ``bmb_tcspc`` on the unit channels (scan, clip, ctx, res)
+   * - ``dv/tb/bmb_tb_util.svh``, ``bmb_tb_regs.svh``
+     - Register access, frame setup, the end-of-test checks
+   * - ``dv/tests/top/bmb_top_tests.svh``, ``bmb_top_directed.svh``
+     - The tests, picked at run time with ``+TEST=<name>``
+   * - ``dv/tb/bmb_top_model_check.py``
+     - Comparison of full-block records with the double-precision model
+   * - ``dv/tb/run_top.sh``, ``dv/tb/Makefile.inc``
+     - Runner and make targets
+
+One simulator is built per build configuration and all tests run on it, so ``make test``
+compiles the top level three times and no more. Every make target takes its sources from
+``$(RTL)`` and writes under ``$(BUILD)``, so a mutation run can point both at a copy.
+``make build-top`` only compiles the three simulators, and every ``test-top-<name>`` has a
+``build-top-<name>`` that only compiles its own. Every test has a cycle watchdog (4 million
+cycles, 8 million for the throughput test). Every test prints its measured figures as
+``FIGURE`` lines, its cover counts as ``COVER`` lines, its run time as a ``TIME`` line, and
+ends with ``PASS <test>`` or ``FAIL <test>`` and a nonzero exit.
+
+Device models
+-------------
+
+SPAD and TDC
+~~~~~~~~~~~~
+
+In its physics mode the model draws each shot anew. Every pixel gets Poisson ambient light
+at its own rate and Poisson return photons around each of its targets, spread by the laser
+pulse shape (a Gaussian of 2.4 ticks, which is 0.3 ns, or a list of taps at one-tick
+spacing). The photons of a pixel then pass its dead time (80 ticks by default): a photon
+within the dead time after a detection is lost. That gives the first-photon bias of pile-up
+without any extra rule. The detections of all pixels are merged in time order and leave on
+the two lanes, at most two per cycle and none before its own arrival time. Parity is even.
+Events still queued when the next marker comes are discarded and counted by the model.
+
+The structured streams fill both lanes in every cycle, including the marker's cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Stream
+     - Events
+   * - uniform
+     - random pixel and time
+   * - one_bin
+     - pixel 9, time 4321, every event
+   * - every_pixel_one_bin
+     - pixels in turn, one time
+   * - one_pixel_all_bins
+     - pixel 9, the coarse bins in turn
+   * - stride
+     - pixel 9, coarse words stepping by a stride that moves from 1 to 64 during the phase
+   * - periodic
+     - pixels in turn, each with its own fixed return bin and jitter inside the bin
+   * - sunlight
+     - random pixel, times thinning out exponentially over the window (pile-up)
+   * - retroreflector
+     - 75% into one bin of one pixel, the rest uniform; the bin saturates
+   * - one_bank
+     - the words of every pixel that the bank hash puts into bank 0, in an order that never
+       repeats a word within 64 events
+
+On top of either mode the model can corrupt parity, send pixels beyond the build and times
+beyond ``WINDOW_TICKS`` at chosen rates, and add a retroreflector that takes every free lane
+slot.
+
+Shot markers
+~~~~~~~~~~~~
+
+A marker goes out every 1,125 cycles with its sequence number and even parity. The source
+can skip markers (a lost marker still advances the sequence), send one with bad parity, or
+jump by any difference, 0 included.
+
+AXI4 memory
+~~~~~~~~~~~
+
+The memory slave drives random AWREADY and WREADY (70% by default) and answers each burst
+after a random delay of up to 20 cycles, in order, on ID 0. It can answer SLVERR or DECERR
+for a chosen address or at random. It takes W beats ahead of their address, as AXI4 allows.
+It checks every burst: INCR, 16 bytes a beat, aligned, at most 16 beats, no 4 KB crossing,
+WLAST on the last beat only, WSTRB all ones, AWID 0, at most four bursts outstanding,
+AWVALID and WVALID held until ready with a stable payload, and no valid or BREADY while
+``rst_ni`` is low.
+
+APB4 host
+~~~~~~~~~
+
+The host issues reads and writes with zero to three idle cycles between them and random
+PPROT, returns PSLVERR to the caller, and fails a transfer that waits more than 64 cycles
+for PREADY. A transfer can also be placed so that its setup phase falls on a chosen clock
+edge, which the interrupt and reset tests use.
+
+SRAM
+~~~~
+
+The histogram macros are the testbench models in ``dv/models``. They start from random
+contents. ``test-top-ecc`` flips bits through their ``flip_bit`` hook, reached as
+``u_dut.u_accum.g_bank[b].u_bank.u_sram.g_col.u_macro[c]``. A pixel whose scan carries the
+error flag is left out of the count invariant, because its counts are not trusted, and
+everything else about it is still checked.
+
+Reference models
+----------------
+
+Expected values come from ``dv/model/bmb_ref_pkg.sv``, written from the specification by
+someone who has not read the RTL. The scoreboard calls ``ref_peak`` for every context entry,
+``ref_fine`` for every record, ``ref_check`` for every record in the ring, and the model's
+``bmb_ref_ingress`` for the outcome of every event. The testbench also computes the record
+check code on its own, so two independent codings of the CRC agree with the block. The
+phase that events belong to comes from the testbench's own frame tracker, which follows the
+markers it sent through the rules of :doc:`interface` and :doc:`sequencer`. Calibration
+values come from a shadow of the registers the test wrote, never from the design.
+
+The double-precision model ``dv/model/bmb_fine_model.py`` bounds the accuracy. The model test
+writes every record, with its context and fine counts, in the fine estimator's case-file
+format, and ``bmb_top_model_check.py`` compares the single-target pixels with the model by
+the rules of :doc:`fine` (Comparison), the retry with the background moved by one Q.8 step
+included.
+
+Checkers
+--------
+
+Accepted events equal counts plus losses
+   For every pixel and half the scoreboard counts the events the reference ingress accepts.
+   When the scan delivers the pixel's last word of that half, the accepted count must equal
+   the sum of the delivered counts and clip counts plus the events dropped for that pixel
+   and half. In a test that allows no loss the drops must be zero, and more counts than
+   accepted events always fail. Each clip report must equal the clip counts of the words
+   just scanned. At the end every pixel's ``LOSS`` counter must equal its clip reports plus
+   its drops, every accepted event must have been scanned, and ``ACCEPTED``, ``DROPPED``
+   and every ``REJ_*`` counter must equal the testbench's counts. The directed tests also
+   check the invariant as the host sees it: for every pixel the accepted events equal the
+   scanned counts plus the pixel's ``LOSS`` register, apart from events of a half that an
+   abort cleared. A drop is a lost event. An increment that a saturated counter cannot hold
+   is a clip, which ``LOSS`` counts too, and the figures report the two apart.
+
+Windows come from the same pixel's coarse histogram of the same frame
+   Every entry on the ctx channel must equal ``ref_peak`` on that pixel's coarse words as
+   the scan delivered them in the same gap. An entry with no freshly scanned histogram
+   behind it fails. Deadline entries are only recorded.
+
+Records
+   Every record on the res channel must come in pixel order within its frame, carry the
+   frame's timestamp, and equal ``ref_fine`` on the pixel's fine words, the context of its
+   frame, the shadow calibration and the frame's degraded flag from the tracker. A record
+   with no fine histogram or no context behind it fails. Records with cause deadline,
+   sequence or watchdog are counted and not modelled. Every record that reaches memory must
+   have a valid check code, sit in the next ring slot, not repeat a pixel of its frame, and
+   equal the next record the estimator produced, apart from records that the result store
+   dropped. The drops must equal ``RING_DROP_FULL`` plus ``RING_DROP_FIFO``.
+
+Ring
+   A host process reads ``RING_WPTR`` every 2,000 to 4,000 cycles, fails if it is ahead of
+   the records whose every beat has an OKAY response, and then writes it to ``RING_RPTR``.
+   At the end ``RING_WPTR`` must equal those records up to the first error response, and
+   ``RING_SENT`` all OKAY records.
+
+Tests
+-----
+
+Frames are short, set through the count registers: 64 coarse, 16 gap and 24 fine shots at
+1,125 cycles a shot unless said otherwise. The gap is 18,000 cycles, above the 16,384-cycle
+turnaround. The coarse phase must hold the previous frame's estimation, which takes 300 to
+700 cycles a pixel, so we do not go below 64 coarse shots for 128 pixels. Every test runs
+with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
+(``TB_TOP_SEED``, default 1). Every target below is in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Target
+     - Stimulus and checks
+     - Requirement figure
+   * - ``test-top-smoke``
+     - Three frames of a scene with targets on every fourth pixel, some events with bad
+       parity, times beyond a ``WINDOW_TICKS`` of 16,000, one lost marker (frame 1 degraded,
+       ``SHOTS_LOST`` and ``DEGRADED_FRAMES`` 1), disable and tail; every checker, every
+       record checked
+     - one record per pixel and frame
+   * - ``test-top-small-smoke``, ``test-top-wide-smoke``
+     - The same in the small and wide builds (the small build adds pixels beyond the build)
+     -
+   * - ``test-top-throughput``
+     - One full 400-shot coarse phase per stream at two events every cycle, the streams in
+       consecutive frames so the previous frame is estimated under each; drops and clips per
+       stream; the one-bank stream with every drop counted and the previous frame's records
+       free of cause deadline
+     - no drop in any named stream, the retroreflector included
+   * - ``test-top-turnaround``
+     - One frame of 128 pixels, then ``TURNAROUND``
+     - at most 16,384 cycles
+   * - ``test-top-corners``
+     - Returns in the first and last coarse bin, two targets 12 ticks apart and two 3 ticks
+       apart in one coarse bin, a saturated retroreflector bin on top of the scene with the
+       invariant exact. The pulse is one tick wide here, so each target fills exactly one
+       fine bin and the pairs are the cases named.
+     - two returns above the span, one merged below it
+   * - ``test-top-two_bin``
+     - Two strong targets in the centres of coarse bins 100 and 102 (804 and 820 ns) of
+       pixel 10, of bins 0 and 2 of pixel 20 and of bins 253 and 255 of pixel 30, two frames.
+       Both windows valid at the bases of :doc:`peak` (Window bases), computed in the test
+       (6368 and 6496, 0 and 128, 16128 and 16256), so they abut; two separate returns,
+       each within 4 ticks of its target, and both within 2 mm of the double-precision
+       model
+     - two returns, range within 2 mm
+   * - ``test-top-model``
+     - Three frames of single targets on every pixel with random walk and offset tables,
+       against the double-precision model
+     - range within 2 mm
+   * - ``test-top-registers``
+     - Every register and table at its reset value, 38 PSLVERR cases, a storm, the full
+       queue and LOST, a vector 0 to 3 cycles before a pop on a full queue
+     - :doc:`registers`
+   * - ``test-top-irq_clear``
+     - A parity event whose ``EVENT_STATUS`` bit is set meets the host's W1C write of that
+       bit in the cycle it takes effect, and one cycle before and after
+     - :doc:`registers` (Interrupts): bit set and a vector queued at the meeting and after,
+       bit clear and no vector before
+   * - ``test-top-ring``
+     - A 16-record ring with no reader (threshold and overflow vectors, drop counter), then
+       SLVERR on the first burst of a fresh ring (halt, RING_ERROR)
+     - :doc:`result_store`
+   * - ``test-top-abort``
+     - A backward jump in the coarse phase, a forward jump beyond ``SEQ_LIMIT`` in the gap
+       with the search running, a backward jump in the fine phase; markers pause for
+       12,000 cycles after each so the clears end before the next frame; ``STATUS`` phase
+       and frame against the tracker, invariants 1 to 3 on every frame that was not
+       aborted, one record with cause sequence per pixel of each aborted frame
+     - :doc:`sequencer` (Abort)
+   * - ``test-top-marker_timeout``
+     - ``MARKER_TIMEOUT`` of 2,000 cycles, markers stop after coarse shot 5 of the first
+       frame while both lanes stay busy. ``EVENT_STATUS`` clear 100 cycles before the
+       timeout, events rejected after it, ``irq_o`` and a MARKER_TIMEOUT vector, then
+       ``CTRL.ENABLE`` cleared and ``STATUS.IDLE`` within the bound, then two ordinary
+       frames with every checker. Events are held off 16 cycles either side of the timeout,
+       so its exact cycle is not judged.
+     - ``STATUS.IDLE`` at most 4,112 cycles after the last marker: the timeout, the clear
+       of half 0 (at most the 2,048 cycles of the power-up clear) and 64 cycles for the
+       drain and the read (:doc:`sequencer`, Abort)
+   * - ``test-top-ecc``
+     - A single-bit flip in a coarse word during accumulation, and a double-bit flip in a
+       word of pixel 100 while the peak search of the next frame runs, both through the
+       macro model's ``flip_bit``; counts exact everywhere else, ECC counters and events,
+       the flagged pixel's context and record with cause ECC and no returns
+     - :doc:`accumulator` (ECC)
+   * - ``test-top-reset``
+     - Reset with both lanes busy while idle and in the coarse, gap and fine phases (the last
+       right after a lost marker), an APB read held through the release, a read and events in
+       the first cycle after reset, then two frames with every checker
+     - :doc:`interface` (Clock and reset)
+   * - ``test-top-reset_fine_lost_marker``
+     - Reset two cycles after the slot of a lost marker in the fine phase. Both lanes carry
+       an event at each of the two edges that end the internal reset and at the first edge
+       after it, where a read of ``COARSE_SHOTS`` has its setup phase. Then two frames with
+       every checker.
+     - :doc:`interface` (Clock and reset): the read returns 400 without PSLVERR,
+       ``REJ_PHASE`` 2 and ``ACCEPTED`` 0, records resume, ``SHOTS_LOST`` and
+       ``DEGRADED_FRAMES`` 0
+   * - ``test-top-clip_fine``
+     - Two events every cycle into fine bin 65 of pixel 9 through a 1,200-shot fine phase
+       (the coarse phase gets the same stream, so the window is placed there)
+     - more than 2^20 clipped increments, accepted events equal counts plus ``LOSS``
+       exactly, no drop
+
+Results
+~~~~~~~
+
+Seed 1, every assertion on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Target
+     - Figure
+     - Requirement
+   * - ``test-top-throughput``
+     - drops per 900,000 events: 0 for uniform, one_bin, every_pixel_one_bin,
+       one_pixel_all_bins, stride, periodic, sunlight and retroreflector; 675,992 for
+       one_bank, all counted, previous frame on time. Clips: 895,905 one_bin, 375,840
+       every_pixel_one_bin, 270,000 stride, 375,840 periodic, 670,530 retroreflector, none
+       in the others
+     - 0 drops for every named stream
+   * - ``test-top-turnaround``
+     - 8,226 cycles for 128 pixels
+     - at most 16,384
+   * - ``test-top-two_bin``
+     - windows at the specified bases in both frames (6368/6496, 0/128, 16128/16256); ranges
+       120,510 and 122,914 mm for targets at 120,517 and 122,915 mm, 596 and 2,994 mm for
+       600 and 2,998 mm, 303,984 and 306,384 mm for 303,990 and 306,388 mm (frame 0);
+       the 6 two-return records within 0.482 mm of the model, one of them only on the retry
+       with the background moved by one step
+     - within 2 mm
+   * - ``test-top-model``
+     - 280 single-target pixels, worst range error 0.536 mm; 111 of them passed only on the
+       retry with the background moved by one step, all for a confidence one step apart
+     - within 2 mm
+   * - ``test-top-registers``
+     - event to ``irq_o`` 5 cycles, IRQ_VECTOR setup phase to ``irq_o`` low 2 cycles; 38
+       PSLVERR cases; on a full queue a vector three or two cycles before a pop is dropped
+       with LOST set, one cycle before or in the pop's cycle it is queued
+     -
+   * - ``test-top-irq_clear``
+     - event to a read that sees its bit 5 cycles; at the meeting and one cycle later the
+       bit stays set and vector 0x80000025 is queued, one cycle earlier the bit is clear and
+       the queue empty
+     - as specified
+   * - ``test-top-marker_timeout``
+     - ``irq_o`` high 2,005 cycles and ``STATUS.IDLE`` 3,041 cycles after the last marker,
+       ``EVENT_STATUS`` 0x1000 and one MARKER_TIMEOUT vector
+     - at most 4,112
+   * - ``test-top-clip_fine``
+     - pixel 9: 2,844,000 accepted, 8,190 counts, ``LOSS`` 2,835,810, of which 139,905
+       clipped in the coarse phase and 2,695,905 in the fine phase, no drop
+     - more than 1,048,576 clipped in the fine phase, invariant exact
+   * - ``test-top-reset_fine_lost_marker``
+     - ``COARSE_SHOTS`` 400 without PSLVERR, ``REJ_PHASE`` 2, ``ACCEPTED`` 0, 256 records
+       after reset, ``SHOTS_LOST`` and ``DEGRADED_FRAMES`` 0
+     - as specified
+   * - ``test-top-smoke``
+     - 384 records, every one equal to the reference model; one lost marker gives
+       ``SHOTS_LOST`` 1 and ``DEGRADED_FRAMES`` 1
+     -
+   * - ``test-top-ecc``
+     - ``ECC_CORRECTED`` 1, ``ECC_UNCORRECTABLE`` 1, one pixel flagged
+     -
+
+Run time
+~~~~~~~~
+
+The whole top-level set (every target above) was run with ``make test TEST_JOBS=2 NPROC=2``
+from an empty build folder, pinned to two cores of the development machine, which other
+jobs were sharing at the time. It took 10 min 37 s of wall time and 836 s of CPU time (with
+four frames in ``test-top-model``, now three), so on two free cores it needs about 7 min. That is above the 6 min we aim at, and most of it
+cannot be cut without dropping a check. The compile of the default build takes about 150 s
+of CPU time, and the small and wide builds, compiled without C++ optimization, about 55 s
+each. ``test-top-throughput`` simulates 5.3 million cycles at two events a cycle (100 to 110
+s alone), because every named stream needs its own full 400-shot coarse phase. The other
+tests take 30 s or less each, ``test-top-clip_fine`` (1.46 million cycles) about 25 s.
+
+Cover points
+------------
+
+The ``COVER`` lines count what each run reached. Counts below are from the runs above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 40 25
+
+   * - Cover point
+     - Where
+     - Reached
+   * - each reject cause
+     - ``test-top-smoke`` (parity, window, phase, fine), ``test-top-small-smoke`` (pixel)
+     - yes, all five
+   * - each phase boundary with events in the marker's cycle
+     - structured streams in ``test-top-throughput`` and the retroreflector of
+       ``test-top-corners``
+     - coarse, gap, fine start and frame end
+   * - lane merge (both lanes on one word)
+     - ``test-top-throughput``, ``test-top-corners``, ``test-top-clip_fine``
+     - yes
+   * - forwarding and write-back hold
+     - inside the accumulator, not visible on the ports; the one_bin and retroreflector
+       streams need them to lose nothing
+     - not counted at the top
+   * - scan slot under load
+     - one_bank stream while the previous frame is estimated
+     - yes, no deadline missed
+   * - each ECC kind
+     - ``test-top-ecc`` (corrected, double); address errors only in ``make test-accum``
+     - corrected and double
+   * - each interrupt class
+     - threshold and overflow in ``test-top-ring``, error in ``test-top-registers``,
+       ``test-top-irq_clear``, ``test-top-ring`` and ``test-top-marker_timeout``
+     - self-test not reached
+   * - full interrupt queue
+     - ``test-top-registers``
+     - yes
+   * - ring full
+     - ``test-top-ring``
+     - yes
+   * - burst at the ring end or a 4 KB boundary
+     - ``test-top-ring`` (ring end), longer runs (4 KB)
+     - yes
+   * - backpressure on every channel
+     - AW, W and B from the memory, scan (estimator), res; APB waits only on LOSS
+     - res never stalled in these runs
+   * - reset in each phase
+     - ``test-top-reset``, ``test-top-reset_fine_lost_marker``
+     - idle, coarse, gap, fine
+   * - clamped windows moved to abut
+     - ``test-top-two_bin``
+     - both edges
+
+Known failures
+--------------
+
+The tests below fail against the current design. They stay in ``make test`` and are listed
+in ``TB_TOP_KNOWN_FAIL`` in ``dv/tb/Makefile.inc`` with their reasons. Each still runs,
+prints its figures and its failure with the reason, and does not fail the run. A listed test
+that passes prints a note that it should be taken off the list. Each case names the section
+that decides it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 50 25
+
+   * - Tests
+     - Stimulus, expected, seen
+     - Decided by
+   * - ``top-abort``
+     - Three aborted frames. Expected one record with cause sequence for every pixel of
+       each. Seen none. :doc:`sequencer` (Limitations) states this gap. Everything else in
+       the test passes.
+     - :doc:`interface`, Records
+
+Not covered
+-----------
+
+These parts of the plan are not in the top-level tests yet: the ECC injection campaign
+(one fault of each kind per pixel and frame), stuck address bits, the ``INJECT`` registers
+and the maintenance port, the self-test, lost markers across a frame boundary and the
+re-grid rule (modelled by the tracker, not driven), the watchdog, the wrap sweep and the
+last-good table with its freshness check, ring re-enable with bursts outstanding, and the
+10,000-pixel accuracy run, which belongs to the fine estimator's testbench. The frame
+timestamp is checked for consistency within a frame, not against the prescaler.
+``test-top-marker_timeout`` does not check records with cause sequence for the timed-out
+frame, because no abort builds them yet. The testbench does not judge the exact cycle at
+which the marker timeout ends the phase, only that events are rejected from 16 cycles after
+it on.

@@ -1,0 +1,91 @@
+// Register map and reset values (Registers and interrupts, Register map)
+class bmb_tb_regmap;
+  int unsigned reg_map[string];
+  int unsigned reg_stride[string];
+  bit [31:0] reg_reset[string];
+  int unsigned reg_entries[string];
+
+  function new(bmb_cfg_t cfg);
+    string counters[$] = '{"REJ_PARITY", "REJ_PIXEL", "REJ_WINDOW", "REJ_PHASE", "REJ_FINE",
+                           "ACCEPTED", "DROPPED", "MARKER_PARITY", "SHOTS_LOST", "FRAMES",
+                           "DEGRADED_FRAMES", "TURNAROUND", "DEADLINE_MISSES", "ECC_CORRECTED",
+                           "ECC_UNCORRECTABLE"};
+    add_reg("ID", 16'h000, 32'h424D_5443);
+    add_reg("BUILD", 16'h004, cfg.Pixels | (clog2(cfg.CoarseBins) << 8) |
+                             (clog2(cfg.FineBins) << 12) | (cfg.CounterBits << 16));
+    add_reg("CTRL", 16'h008, 0);
+    add_reg("STATUS", 16'h00C, 0);
+    add_reg("COARSE_SHOTS", 16'h010, 400);
+    add_reg("GAP_SHOTS", 16'h014, 20);
+    add_reg("FINE_SHOTS", 16'h018, 1200);
+    add_reg("WINDOW_TICKS", 16'h01C, 16384);
+    add_reg("SEQ_LIMIT", 16'h020, 64);
+    add_reg("MARKER_TIMEOUT", 16'h024, 0);
+    add_reg("TS_PRESCALE", 16'h028, 4499);
+    reg_map["TIMESTAMP"] = 16'h02C;
+    add_reg("WATCHDOG", 16'h030, 1000000);
+    add_reg("PEAK_K", 16'h040, 32'h50);
+    add_reg("TAPS", 16'h044, 32'h0001_0201);
+    add_reg("FINE_K", 16'h048, 32'h30);
+    add_reg("FINE_SCALE", 16'h04C, 3072);
+    add_reg("FINE_SPAN", 16'h050, 4);
+    add_reg("IRQ_VECTOR", 16'h060, 0);
+    add_reg("IRQ_STATUS", 16'h064, 0);
+    add_reg("EVENT_STATUS", 16'h068, 0);
+    add_reg("EVENT_ENABLE", 16'h06C, 32'hFFFF);
+    add_reg("RING_BASE", 16'h080, 0);
+    add_reg("RING_SIZE", 16'h084, 4);
+    add_reg("RING_CTRL", 16'h088, 0);
+    add_reg("RING_WPTR", 16'h08C, 0);
+    add_reg("RING_RPTR", 16'h090, 0);
+    add_reg("RING_LEVEL", 16'h094, 0);
+    add_reg("RING_SENT", 16'h098, 0);
+    add_reg("RING_DROP_FULL", 16'h09C, 0);
+    add_reg("RING_DROP_FIFO", 16'h0A0, 0);
+    foreach (counters[index]) add_reg(counters[index], 16'h100 + index * 4, 0);
+    add_reg("ERRLOG_KIND", 16'h180, 0);
+    add_reg("ERRLOG_BANK", 16'h184, 0);
+    add_reg("ERRLOG_ROW", 16'h188, 0);
+    add_reg("ERRLOG_SYNDROME", 16'h18C, 0);
+    add_reg("ERRLOG_PIXEL", 16'h190, 0);
+    add_reg("ERRLOG_FRAME", 16'h194, 0);
+    add_reg("MAINT_CTRL", 16'h1C0, 0);
+    add_reg("MAINT_ADDR", 16'h1C4, 0);
+    add_reg("MAINT_DATA0", 16'h1C8, 0);
+    add_reg("MAINT_DATA1", 16'h1CC, 0);
+    add_reg("MAINT_DATA2", 16'h1D0, 0);
+    add_reg("MAINT_CHECK", 16'h1D4, 0);
+    add_reg("MAINT_STATUS", 16'h1D8, 0);
+    add_reg("MAINT_SYNDROME", 16'h1DC, 0);
+    add_reg("INJECT_CTRL", 16'h1E0, 0);
+    add_reg("INJECT_ADDR", 16'h1E4, 0);
+    add_reg("INJECT_FLIP", 16'h1E8, 0);
+    add_reg("INJECT_FLIP_HIGH", 16'h1EC, 0);
+    add_reg("INJECT_FOLD", 16'h1F0, 0);
+    add_table("LOSS", 16'h1000, 4, cfg.Pixels);
+    add_table("WINDOW", 16'h1400, 8, cfg.Pixels);
+    add_table("WINDOW_HIGH", 16'h1404, 8, cfg.Pixels);
+    add_table("OFFSET", 16'h1800, 4, cfg.Pixels);
+    add_table("WALK", 16'h1C00, 4, WalkEntries);
+  endfunction
+
+  function void add_reg(string name, int unsigned addr, bit [31:0] reset_value);
+    reg_map[name] = addr;
+    reg_reset[name] = reset_value;
+  endfunction
+
+  function void add_table(string name, int unsigned addr, int unsigned stride,
+                                    int unsigned entries);
+    reg_map[name] = addr;
+    reg_stride[name] = stride;
+    reg_entries[name] = entries;
+  endfunction
+
+  function bit lookup(string name, int index, output bit [ApbAddrBits-1:0] addr);
+    addr = '1;
+    if (!reg_map.exists(name)) return 0;
+    addr = ApbAddrBits'(reg_map[name] + index * (reg_stride.exists(name) ? reg_stride[name] : 0));
+    return 1;
+  endfunction
+
+endclass

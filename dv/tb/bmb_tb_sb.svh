@@ -1,0 +1,605 @@
+// Frame tracking, acceptance, and the three invariants
+
+typedef enum int {
+  RejNone,
+  RejParity,
+  RejPixel,
+  RejWindow,
+  RejPhase,
+  RejFine
+} tb_reject_e;
+
+// Check code computed here, apart from the package, so the ring check is independent
+function automatic bit [7:0] tb_crc8(bit [119:0] message);
+  bit [7:0] crc = 8'hFF;
+  for (int index = 119; index >= 0; index--) begin
+    bit feedback = crc[7] ^ message[index];
+    crc = {crc[6:0], 1'b0};
+    if (feedback) crc ^= 8'h2F;
+  end
+  return crc ^ 8'hFF;
+endfunction
+
+class bmb_tb_frames;
+  // Frame counts as the host programmed them
+  int unsigned coarse_shots = 400;
+  int unsigned gap_shots = 20;
+  int unsigned fine_shots = 1200;
+  int unsigned seq_limit = 64;
+  bit enable;
+
+  bit have_prev;
+  bit [SeqBits-1:0] prev_seq;
+  bit running;
+  bit [SeqBits-1:0] first_seq;
+  int unsigned frame;
+  int unsigned started;
+  bit degraded;
+  phase_e phase = PhaseIdle;
+  int unsigned index;
+
+  // Completed frames waiting for their records
+  int unsigned done_frames[$];
+  bit degraded_of[int];
+  int unsigned aborted_frames[$];
+
+  int unsigned gaps;
+  int unsigned aborts;
+
+  function void reset_state();
+    have_prev = 0;
+    running = 0;
+    started = 0;
+    frame = 0;
+    phase = PhaseIdle;
+    enable = 0;
+    done_frames.delete();
+    degraded_of.delete();
+    aborted_frames.delete();
+  endfunction
+
+  // MARKER_TIMEOUT ends the running frame like a jump does
+  function void timeout_abort();
+    if (!running) return;
+    aborted_frames.push_back(frame);
+    degraded_of[frame] = degraded;
+    aborts++;
+    running = 0;
+    phase = PhaseIdle;
+  endfunction
+
+  function int unsigned frame_length();
+    return coarse_shots + gap_shots + fine_shots;
+  endfunction
+
+  function phase_e phase_of(int unsigned shot_index);
+    if (shot_index < coarse_shots) return PhaseCoarse;
+    if (shot_index < coarse_shots + gap_shots) return PhaseGap;
+    return PhaseFine;
+  endfunction
+
+  function void start_frame(bit [SeqBits-1:0] seq);
+    running = 1;
+    first_seq = seq;
+    frame = started % (1 << FrameBits);
+    started++;
+    degraded = 0;
+  endfunction
+
+  // Applies one good marker; returns the phase that events of this cycle belong to
+  function void marker(bit [SeqBits-1:0] seq);
+    bit [SeqBits-1:0] step = seq - prev_seq;
+    bit first = !have_prev;
+    have_prev = 1;
+    prev_seq = seq;
+
+    if (running && !first && (step == 0 || int'(step) > seq_limit)) begin
+      aborted_frames.push_back(frame);
+      degraded_of[frame] = degraded;
+      aborts++;
+      running = 0;
+      phase = PhaseIdle;
+      return;
+    end
+    if (!running) begin
+      if (enable) start_frame(seq);
+    end else begin
+      // Lost shots degrade the frame their index falls in (Frame sequencer, Lost markers)
+      int unsigned lost_first = index + 1;
+      index = int'(SeqBits'(seq - first_seq));
+      if (!first && step >= 2) begin
+        gaps++;
+        if (lost_first < frame_length()) degraded = 1;
+      end
+      if (index >= frame_length()) begin
+        bit new_degraded = !first && step >= 2 && index - 1 >= frame_length();
+        done_frames.push_back(frame);
+        degraded_of[frame] = degraded;
+        if (!enable) running = 0;
+        else if (index >= frame_length() + coarse_shots) start_frame(seq);
+        else start_frame(first_seq + SeqBits'(frame_length()));
+        if (running) degraded = new_degraded;
+      end
+    end
+    index = running ? int'(SeqBits'(seq - first_seq)) : 0;
+    phase = running ? phase_of(index) : PhaseIdle;
+  endfunction
+endclass
+
+class bmb_tb_sb;
+  bmb_cfg_t cfg;
+  int unsigned words_per_pixel;
+  int unsigned window_ticks = 1 << TimeBits;
+  bmb_tb_frames frames;
+  ctrl_t shadow;
+
+  // Acceptance
+  longint rejects[6];
+  longint accepted;
+  longint pending[2][PixelsMax];
+  longint accepted_pixel[PixelsMax];
+  bmb_ref_pkg::bmb_ref_ingress ref_ingress;
+
+  // Scan assembly per half
+  int unsigned scan_words[2][PixelsMax];
+  int unsigned scan_counts[2][PixelsMax][];
+  longint scan_sum[2][PixelsMax];
+  longint scan_clip[2][PixelsMax];
+  bit scan_error[2][PixelsMax];
+  int unsigned scan_next_pixel[2];
+  bit coarse_fresh[PixelsMax];
+  bit fine_fresh[PixelsMax];
+  int unsigned coarse_hist[PixelsMax][];
+  bit coarse_error[PixelsMax];
+  int unsigned fine_hist[PixelsMax][];
+  bit fine_error[PixelsMax];
+
+  // Invariant 1
+  longint counted[PixelsMax];
+  longint clip_reported[PixelsMax];
+  longint drops[PixelsMax];
+  longint half_clips[2][PixelsMax];
+  longint voided[PixelsMax];
+  longint clip_expected[PixelsMax][$];
+  longint scanned_pixels;
+  longint flagged_pixels;
+  longint coarse_drops[int];
+  longint coarse_accepted[int];
+  longint coarse_clips[int];
+  longint deadline_records[int];
+  bit allow_drops;
+  bit allow_partial_scan;
+  // A half whose contents an abort threw away, until it is next accumulated
+  bit void_half[2];
+  longint sequence_records[int];
+
+  // Invariant 2
+  // Context entries by frame * PixelsMax + pixel
+  ctx_t ctx_store[int];
+  longint ctx_checked;
+  longint ctx_windows;
+
+  // Invariant 3 and the ring
+  int unsigned next_pixel[int];
+  bit [TsBits-1:0] frame_timestamp[int];
+  rec_body_t res_queue[$];
+  longint res_count;
+  longint res_checked;
+  longint res_cause[8];
+  longint ring_records;
+  longint ring_skipped;
+  int unsigned ring_next_pixel[int];
+  bit [RingPtrBits-1:0] ring_pointer;
+  bit expect_no_cause;
+  string case_path;
+  int case_file;
+
+  int unsigned errors;
+  int unsigned warnings;
+  int unsigned max_errors_shown = 20;
+
+  function new(bmb_cfg_t cfg);
+    this.cfg = cfg;
+    words_per_pixel = bmb_pkg::words_per_pixel(cfg);
+    frames = new;
+    ref_ingress = new(cfg);
+    reset_state();
+  endfunction
+
+  function void fail(string text);
+    errors++;
+    if (errors <= max_errors_shown) $display("TB ERROR: %s", text);
+  endfunction
+
+  function void reset_state();
+    frames.reset_state();
+    foreach (pending[half, pixel]) pending[half][pixel] = 0;
+    ref_ingress.reset();
+    foreach (scan_words[half, pixel]) begin
+      scan_words[half][pixel] = 0;
+      scan_counts[half][pixel] = new[words_per_pixel * CountersPerWord];
+      scan_sum[half][pixel] = 0;
+      scan_clip[half][pixel] = 0;
+      scan_error[half][pixel] = 0;
+    end
+    scan_next_pixel = '{0, 0};
+    void_half = '{0, 0};
+    sequence_records.delete();
+    foreach (coarse_fresh[pixel]) begin
+      coarse_fresh[pixel] = 0;
+      fine_fresh[pixel] = 0;
+      clip_expected[pixel].delete();
+    end
+    ctx_store.delete();
+    next_pixel.delete();
+    ring_next_pixel.delete();
+    frame_timestamp.delete();
+    res_queue.delete();
+    ring_pointer = '0;
+    res_count = 0;
+    res_checked = 0;
+    ring_records = 0;
+    ring_skipped = 0;
+  endfunction
+
+  // Counters restart with the block's own reset; the totals are per reset
+  function void clear_totals();
+    foreach (rejects[cause]) rejects[cause] = 0;
+    accepted = 0;
+    foreach (counted[pixel]) begin
+      counted[pixel] = 0;
+      clip_reported[pixel] = 0;
+      drops[pixel] = 0;
+      accepted_pixel[pixel] = 0;
+      half_clips[0][pixel] = 0;
+      half_clips[1][pixel] = 0;
+      voided[pixel] = 0;
+    end
+  endfunction
+
+  // Acceptance of one presented event, decided by the reference model's ingress under the
+  // phase this testbench tracks from the markers it sent
+  function tb_reject_e classify(tb_event_t event_item, output int half);
+    phase_t phase;
+    int word;
+    int counter;
+    bit parity = ^{event_item.pixel, event_item.time_tick} ^ event_item.bad_parity;
+    phase.phase = frames.phase;
+    phase.accept = frames.phase inside {PhaseCoarse, PhaseFine};
+    phase.tag = TagBits'(frames.frame);
+    ref_ingress.set_phase(phase);
+    ref_ingress.window_ticks = window_ticks;
+    return tb_reject_e'(int'(ref_ingress.check(int'(event_item.pixel), int'(event_item.time_tick),
+                                               parity, half, word, counter)));
+  endfunction
+
+  function void presented(tb_event_t event_item);
+    int half;
+    tb_reject_e cause = classify(event_item, half);
+    rejects[cause]++;
+    if (cause == RejNone) begin
+      accepted++;
+      pending[half][event_item.pixel]++;
+      accepted_pixel[event_item.pixel]++;
+    end
+  endfunction
+
+  // The events of an aborted half are cleared, not scanned, so they leave the invariant
+  function void frame_aborted(phase_e phase);
+    for (int half = 0; half < 2; half++) begin
+      if (half == 1 && phase != PhaseFine) continue;
+      void_half[half] = 1'b1;
+      foreach (pending[half][pixel]) begin
+        voided[pixel] += pending[half][pixel];
+        pending[half][pixel] = 0;
+      end
+    end
+  endfunction
+
+  // Gap start: every window is invalidated
+  function void gap_started();
+    ref_ingress.clear_windows();
+  endfunction
+
+  // One word on the scan channel
+  function void scan_word(scan_word_t word);
+    int half = word.half;
+    int pixel = word.pixel;
+    int unsigned counter_max = (1 << cfg.CounterBits) - 1;
+    if (pixel >= cfg.Pixels) begin
+      fail($sformatf("scan: pixel %0d beyond the build", pixel));
+      return;
+    end
+    if (int'(word.word) != scan_words[half][pixel]) begin
+      if (!allow_partial_scan)
+        fail($sformatf("scan: half %0d pixel %0d word %0d, expected word %0d", half, pixel,
+                       word.word, scan_words[half][pixel]));
+      scan_words[half][pixel] = 0;
+      scan_sum[half][pixel] = 0;
+      scan_clip[half][pixel] = 0;
+      scan_error[half][pixel] = 0;
+      if (word.word != 0) return;
+    end
+    if (scan_words[half][pixel] == 0 && pixel != scan_next_pixel[half] && !allow_partial_scan)
+      fail($sformatf("scan: half %0d pixel %0d out of order, expected %0d", half, pixel,
+                     scan_next_pixel[half]));
+    for (int counter = 0; counter < CountersPerWord; counter++) begin
+      int unsigned value = word.count[counter] & counter_max;
+      scan_counts[half][pixel][word.word * CountersPerWord + counter] = value;
+      scan_sum[half][pixel] += value;
+    end
+    scan_clip[half][pixel] += word.clip;
+    scan_error[half][pixel] |= word.error;
+    scan_words[half][pixel]++;
+    if (word.last != (scan_words[half][pixel] == words_per_pixel))
+      fail($sformatf("scan: half %0d pixel %0d word %0d has last=%0d", half, pixel, word.word,
+                     word.last));
+    if (scan_words[half][pixel] == words_per_pixel) pixel_scanned(half, pixel);
+  endfunction
+
+  // Invariant 1 per pixel and half: accepted = counts + clipped + dropped
+  function void pixel_scanned(int half, int pixel);
+    longint lost = pending[half][pixel] - scan_sum[half][pixel] - scan_clip[half][pixel];
+    scanned_pixels++;
+    // A pixel flagged by an uncorrectable error carries no trusted counts
+    if (scan_error[half][pixel]) flagged_pixels++;
+    if (void_half[half] || scan_error[half][pixel]) lost = 0;
+    else if (lost < 0)
+      fail($sformatf("invariant 1: half %0d pixel %0d holds %0d counts and %0d clipped, but only %0d events were accepted",
+                     half, pixel, scan_sum[half][pixel], scan_clip[half][pixel],
+                     pending[half][pixel]));
+    else if (lost > 0 && !allow_drops)
+      fail($sformatf("invariant 1: half %0d pixel %0d lost %0d of %0d accepted events", half,
+                     pixel, lost, pending[half][pixel]));
+    if (half == 0) begin
+      if (!coarse_drops.exists(frames.frame)) begin
+        coarse_drops[frames.frame] = 0;
+        coarse_accepted[frames.frame] = 0;
+        coarse_clips[frames.frame] = 0;
+      end
+      coarse_drops[frames.frame] += (lost > 0) ? lost : 0;
+      coarse_clips[frames.frame] += scan_clip[half][pixel];
+      coarse_accepted[frames.frame] += pending[half][pixel];
+    end
+    counted[pixel] += scan_sum[half][pixel];
+    half_clips[half][pixel] += scan_clip[half][pixel];
+    drops[pixel] += (lost > 0) ? lost : 0;
+    clip_expected[pixel].push_back(scan_clip[half][pixel]);
+    pending[half][pixel] = 0;
+    if (half == 0) begin
+      coarse_hist[pixel] = new[cfg.CoarseBins];
+      for (int bin = 0; bin < cfg.CoarseBins; bin++) coarse_hist[pixel][bin] = scan_counts[0][pixel][bin];
+      coarse_error[pixel] = scan_error[0][pixel];
+      coarse_fresh[pixel] = 1;
+    end else begin
+      fine_hist[pixel] = new[2 * cfg.FineBins];
+      for (int bin = 0; bin < 2 * cfg.FineBins; bin++) fine_hist[pixel][bin] = scan_counts[1][pixel][bin];
+      fine_error[pixel] = scan_error[1][pixel];
+      fine_fresh[pixel] = 1;
+    end
+    scan_words[half][pixel] = 0;
+    scan_sum[half][pixel] = 0;
+    scan_clip[half][pixel] = 0;
+    scan_error[half][pixel] = 0;
+    scan_next_pixel[half] = (pixel + 1) % cfg.Pixels;
+  endfunction
+
+  function void clip_report(clip_rpt_t report);
+    int pixel = report.pixel;
+    longint expected;
+    clip_reported[pixel] += report.count;
+    if (clip_expected[pixel].size() == 0) begin
+      fail($sformatf("clip report for pixel %0d with no scanned pixel behind it", pixel));
+      return;
+    end
+    expected = clip_expected[pixel].pop_front();
+    if (report.count != expected)
+      fail($sformatf("clip report: pixel %0d count %0d, its words held %0d", pixel, report.count,
+                     expected));
+  endfunction
+
+  // Invariant 2: the window comes from this pixel's coarse histogram of this frame
+  function void context_entry(ctx_t entry);
+    int pixel = entry.pixel;
+    ctx_t expected;
+    if (pixel >= cfg.Pixels) begin
+      fail($sformatf("ctx: pixel %0d beyond the build", pixel));
+      return;
+    end
+    ref_ingress.write_window(entry);
+    ctx_store[frames.frame * PixelsMax + pixel] = entry;
+    if (entry.win_valid != 0) ctx_windows++;
+    if (entry.cause == CauseDeadline) return;
+    if (!coarse_fresh[pixel]) begin
+      fail($sformatf("invariant 2: ctx of pixel %0d with no coarse histogram scanned this frame",
+                     pixel));
+      return;
+    end
+    coarse_fresh[pixel] = 0;
+    expected = expected_ctx(pixel);
+    if (expected.win_valid != entry.win_valid || expected.base != entry.base ||
+        expected.ambient != entry.ambient || expected.cause != entry.cause ||
+        expected.saturated != entry.saturated)
+      fail($sformatf("invariant 2: pixel %0d frame %0d ctx valid %b base %0d/%0d ambient %0d cause %0d sat %0d, model valid %b base %0d/%0d ambient %0d cause %0d sat %0d",
+                     pixel, frames.frame, entry.win_valid, entry.base[0], entry.base[1],
+                     entry.ambient, entry.cause, entry.saturated, expected.win_valid,
+                     expected.base[0], expected.base[1], expected.ambient, expected.cause,
+                     expected.saturated));
+    ctx_checked++;
+  endfunction
+
+  function ctx_t expected_ctx(int pixel);
+    int unsigned counts[] = coarse_hist[pixel];
+    return bmb_ref_pkg::ref_peak(cfg, shadow, counts, coarse_error[pixel], PixelBits'(pixel));
+  endfunction
+
+  // Invariant 3 on the estimator output, before the ring
+  function void result(rec_body_t body);
+    int frame = body.frame;
+    int pixel = body.pixel;
+    rec_body_t expected;
+    res_count++;
+    res_queue.push_back(body);
+    res_cause[body.status.cause]++;
+    if (body.status.cause == CauseSequence) begin
+      if (!sequence_records.exists(frame)) sequence_records[frame] = 0;
+      sequence_records[frame]++;
+    end
+    if (body.status.cause == CauseDeadline) begin
+      if (!deadline_records.exists(frame)) deadline_records[frame] = 0;
+      deadline_records[frame]++;
+    end
+    if (!next_pixel.exists(frame)) begin
+      next_pixel[frame] = 0;
+      frame_timestamp[frame] = body.timestamp;
+    end
+    if (pixel != next_pixel[frame])
+      fail($sformatf("record: frame %0d pixel %0d out of order, expected %0d", frame, pixel,
+                     next_pixel[frame]));
+    next_pixel[frame] = pixel + 1;
+    if (body.timestamp != frame_timestamp[frame])
+      fail($sformatf("record: frame %0d pixel %0d timestamp %0d, pixel 0 had %0d", frame, pixel,
+                     body.timestamp, frame_timestamp[frame]));
+    if (expect_no_cause && body.status.cause != CauseNone)
+      fail($sformatf("record: frame %0d pixel %0d has cause %0d", frame, pixel,
+                     body.status.cause));
+    if (body.status.cause inside {CauseDeadline, CauseSequence, CauseWatchdog}) return;
+    if (!fine_fresh[pixel] || !ctx_store.exists(frame * PixelsMax + pixel)) begin
+      fail($sformatf("record: frame %0d pixel %0d without its fine histogram or context", frame,
+                     pixel));
+      return;
+    end
+    fine_fresh[pixel] = 0;
+    expected = expected_body(body, frame, pixel);
+    if (expected != body)
+      fail($sformatf("invariant 3: frame %0d pixel %0d record %h, model %h", frame, pixel, body,
+                     expected));
+    if (case_file != 0) write_case(body, frame, pixel);
+    res_checked++;
+  endfunction
+
+  function rec_body_t expected_body(rec_body_t body, int frame, int pixel);
+    frame_info_t info;
+    ctx_t entry = ctx_store[frame * PixelsMax + pixel];
+    win_entry_t window = '{tag: entry.tag, win_valid: entry.win_valid, base: entry.base};
+    int unsigned counts[] = fine_hist[pixel];
+    info.frame = FrameBits'(frame);
+    info.timestamp = body.timestamp;
+    info.degraded = frame_degraded(frame);
+    return bmb_ref_pkg::ref_fine(cfg, shadow, counts, fine_error[pixel], entry, window, info);
+  endfunction
+
+  function bit frame_degraded(int frame);
+    return frames.degraded_of.exists(frame) ? frames.degraded_of[frame] : frames.degraded;
+  endfunction
+
+  // Pixel line and record line in the fine estimator's case and record file formats
+  function void write_case(rec_body_t body, int frame, int pixel);
+    ctx_t entry = ctx_store[frame * PixelsMax + pixel];
+    logic signed [15:0] offset = shadow.offset[pixel];
+    string line;
+    line = $sformatf("%0d %0d %0d %0d %0d %0d %0d %0d %0d", pixel, entry.ambient, entry.cause,
+                     entry.saturated, entry.win_valid[0], entry.win_valid[1], entry.base[0],
+                     entry.base[1], offset);
+    foreach (fine_hist[pixel][bin]) line = {line, $sformatf(" %0d", fine_hist[pixel][bin])};
+    $fdisplay(case_file, "%s", line);
+    $fdisplay(case_file, "R %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+              body.pixel, body.frame, body.timestamp, body.status.degraded,
+              body.status.saturated, body.status.cause, body.ret[0].valid, body.ret[0].merged,
+              body.ret[0].range_mm, body.ret[0].intensity, body.ret[0].confidence,
+              body.ret[1].valid, body.ret[1].merged, body.ret[1].range_mm,
+              body.ret[1].intensity, body.ret[1].confidence);
+  endfunction
+
+  // Ring side of invariant 3: every beat with an OKAY response, in slot order
+  function void ring_beat(tb_beat_t beat);
+    record_t record = beat.data;
+    int unsigned slots = 1 << shadow.ring_log2size;
+    bit [AxiAddrBits-1:0] expected_addr =
+        shadow.ring_base + AxiAddrBits'((int'(ring_pointer) % slots) * 16);
+    int frame = record.body.frame;
+    int pixel = record.body.pixel;
+    ring_records++;
+    if (beat.addr != expected_addr)
+      fail($sformatf("ring: record %0d written at 0x%08h, slot address 0x%08h", ring_pointer,
+                     beat.addr, expected_addr));
+    ring_pointer++;
+    if (record.check != tb_crc8(record.body))
+      fail($sformatf("ring: record at 0x%08h has check 0x%02h, body gives 0x%02h", beat.addr,
+                     record.check, tb_crc8(record.body)));
+    if (record.check != bmb_ref_pkg::ref_check(record.body))
+      fail($sformatf("ring: record at 0x%08h check differs from the reference model",
+                     beat.addr));
+    if (ring_next_pixel.exists(frame) && pixel < ring_next_pixel[frame])
+      fail($sformatf("ring: frame %0d pixel %0d repeated or out of order", frame, pixel));
+    ring_next_pixel[frame] = pixel + 1;
+    while (res_queue.size() > 0 && res_queue[0] != record.body) begin
+      void'(res_queue.pop_front());
+      ring_skipped++;
+    end
+    if (res_queue.size() == 0) fail($sformatf("ring: record at 0x%08h was never produced", beat.addr));
+    else void'(res_queue.pop_front());
+  endfunction
+
+  // Shadow of the runtime configuration, kept from what the testbench wrote
+  function void shadow_reset();
+    shadow = '0;
+    shadow.peak_k = 8'h50;
+    shadow.taps = 32'h0001_0201;
+    shadow.fine_k = 8'h30;
+    shadow.fine_scale = 3072;
+    shadow.fine_span = 4;
+    shadow.seq_limit = 64;
+    shadow.ts_prescale = 4499;
+    shadow.watchdog_cycles = 1000000;
+    shadow.ring_log2size = 4;
+    shadow.coarse_shots = 400;
+    shadow.gap_shots = 20;
+    shadow.fine_shots = 1200;
+    shadow.window_ticks = 1 << TimeBits;
+    window_ticks = 1 << TimeBits;
+    frames.coarse_shots = 400;
+    frames.gap_shots = 20;
+    frames.fine_shots = 1200;
+    frames.seq_limit = 64;
+  endfunction
+
+  function void shadow_update(string name, bit [31:0] value, int index);
+    case (name)
+      "COARSE_SHOTS": begin
+        shadow.coarse_shots = value[15:0];
+        frames.coarse_shots = value[15:0];
+      end
+      "GAP_SHOTS": begin
+        shadow.gap_shots = value[15:0];
+        frames.gap_shots = value[15:0];
+      end
+      "FINE_SHOTS": begin
+        shadow.fine_shots = value[15:0];
+        frames.fine_shots = value[15:0];
+      end
+      "SEQ_LIMIT": begin
+        shadow.seq_limit = value[15:0];
+        frames.seq_limit = value[15:0];
+      end
+      "PEAK_K": shadow.peak_k = value[7:0];
+      "TAPS": shadow.taps = value;
+      "WINDOW_TICKS": begin
+        shadow.window_ticks = value[TimeBits:0];
+        window_ticks = value[TimeBits:0];
+      end
+      "TS_PRESCALE": shadow.ts_prescale = value[15:0];
+      "MARKER_TIMEOUT": shadow.marker_timeout = value[23:0];
+      "FINE_K": shadow.fine_k = value[7:0];
+      "FINE_SCALE": shadow.fine_scale = value[15:0];
+      "FINE_SPAN": shadow.fine_span = value[3:0];
+      "WALK": shadow.walk[index] = value[15:0];
+      "OFFSET": shadow.offset[index] = value[15:0];
+      "RING_BASE": shadow.ring_base = value;
+      "RING_SIZE": shadow.ring_log2size = value[4:0];
+      "RING_LEVEL": shadow.ring_level = value[RingPtrBits-1:0];
+      "RING_RPTR": shadow.ring_rptr = value[RingPtrBits-1:0];
+      default: ;
+    endcase
+  endfunction
+endclass
