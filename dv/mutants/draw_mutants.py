@@ -221,6 +221,16 @@ def shuffled(items, seed):
     return [items[int(i)] for i in order]
 
 
+def line_fault(path, text):
+    """The fault a line gets, ((operator, new text), category); repeatable per file and line."""
+    code = strip_comment(text).rstrip()
+    options = candidates(code)
+    op, start, end, repl = options[pick(f"{path}:{text}", len(options))]
+    new_code = code[:start] + repl + code[end:]
+    category = "control" if op in ("cond_true", "cond_false") or CONTROL.search(code) else "data"
+    return (op, new_code + text[len(code):]), category
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
@@ -229,6 +239,8 @@ def main():
     parser.add_argument("--seed", default=DEFAULT_SEED, help="committed random source for shuf")
     parser.add_argument("--target", help="target for files named without =TARGET")
     parser.add_argument("--dry-run", action="store_true", help="print the rows, append nothing")
+    parser.add_argument("--category", choices=["control", "data"],
+                        help="draw only lines whose fault falls in this category")
     parser.add_argument("files", nargs="+", metavar="FILE[=TARGET]")
     args = parser.parse_args()
 
@@ -246,6 +258,8 @@ def main():
         for number, text in candidate_lines(path):
             if (path, str(number)) in taken or (path, text) in taken:
                 continue
+            if args.category and line_fault(path, text)[1] != args.category:
+                continue
             pool.append((path, number, text, target))
     if len(pool) < args.count:
         sys.exit(f"draw_mutants: only {len(pool)} candidate lines left for {args.count} rows")
@@ -256,12 +270,7 @@ def main():
 
     new_rows = []
     for path, number, text, target in drawn:
-        code = strip_comment(text).rstrip()
-        options = candidates(code)
-        op, start, end, repl = options[pick(f"{path}:{text}", len(options))]
-        new_code = code[:start] + repl + code[end:]
-        new_text = new_code + text[len(code):]
-        category = "control" if op in ("cond_true", "cond_false") or CONTROL.search(code) else "data"
+        (op, new_text), category = line_fault(path, text)
         new_rows.append([f"M{next_id:04d}", path, str(number), category, text, new_text, target, op, ""])
         next_id += 1
 
