@@ -1,0 +1,135 @@
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who had only the requirements
+and the plan. They worked concrete cases through it and reported the faults they could
+show. A second reading of the plan against the requirements found six more cases (R11 to
+R16). Each row gives the failing case, its severity, the fix now in the design (or the
+reason for none) and the test that covers it. A test named here has been run on the
+current design. A row whose test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A marker jumps backward mid-frame. The restarted frame accumulates into a half that
+       still holds the old frame's counts, or a later clear erases new increments.
+     - critical
+     - An abort rejects events, drains, clears the half with the clear engine, and starts
+       the next frame at the first marker after the clear.
+     - ``make test-top-abort``: the invariants hold across aborts in the coarse phase, the
+       gap and the fine phase, but the records with cause sequence are not built yet, so
+       the test is a known failure
+   * - R2
+     - The wrap sweep undoes its own stale mark two sweeps later, and marking at exactly
+       half the wrap leaves no margin for the sweep's duration.
+     - critical
+     - The sweep marks only clean entries, never touches a marked or corrupt one, and marks
+       at a quarter wrap (16,384 ticks).
+     - not built yet (last-good table)
+   * - R3
+     - With a short prescaler a frame's last record is built more than a wrap after its
+       frame timestamp, so a 7 ms old record passes a 1 ms age check.
+     - critical
+     - The sweep also marks queued records and the sequencer's frame timestamps, and a
+       marked record is never sent.
+     - not built yet (age check and sweep)
+   * - R4
+     - Enable is cleared in the fine phase. The last frame is never estimated, and on
+       re-enable the next coarse phase estimates the stale half with new calibration.
+     - critical
+     - A tail estimates the last frame before the block is idle with both halves clear.
+       The first frame after reset, enable or abort estimates nothing. Calibration writes
+       wait for idle.
+     - The tail is built in the sequencer. No test drives a disable in each phase yet
+   * - R5
+     - The host reads word 0 of pixel 5, an interrupt handler reads pixel 9, and words 1 to
+       3 then come from pixel 9's snapshot with no error.
+     - critical
+     - The snapshot is tagged with its pixel and a valid bit. A mismatch returns the
+       NO-SNAPSHOT word.
+     - not built yet (last-good table)
+   * - R6
+     - A stuck row bit in the last-good table returns pixel 4's record for pixel 5 as good,
+       and a single flipped bit reads CORRUPT.
+     - critical
+     - Each table entry carries a SECDED code with the pixel index folded in.
+     - not built yet (last-good table)
+   * - R7
+     - Two targets 3 ns apart share a coarse bin. One window is placed, the estimator takes
+       one peak per window, and the second target is lost.
+     - major
+     - The fine estimator finds up to two peaks per window and flags peaks closer than the
+       centroid span as merged.
+     - ``make test-fine`` (merged and separated pairs) and ``make test-top-corners``
+   * - R8
+     - A stream cycles through the bank-0 words of eight pixels. Bank 0 serves half an
+       event per cycle and the low-priority scan starves there.
+     - critical, fixed in part
+     - The scan has a guaranteed slot in every 16 cycles of each bank, and the bank hash
+       spreads the named structured streams. A stream built for one bank still loses
+       events, all counted. This limit is in the known-issues list.
+     - ``make test-top-throughput`` (zero drops for every named stream, the one-bank stream
+       with every loss counted) and ``make test-accum``
+   * - R9
+     - Every pixel hits one bin, and eight bank pipelines report saturation losses in one
+       cycle to a two-port loss counter.
+     - major
+     - Each word carries its own clip count, and the scan reports one sum per pixel.
+     - ``make test-top-throughput`` (retroreflector) and ``make test-top-corners``, with the
+       per-pixel invariant exact
+   * - R10
+     - 10,000 pixels at full frame counts take about 146 million cycles.
+     - minor
+     - Top-level tests use short frames through the count registers. The 10,000-pixel
+       accuracy run uses the fine estimator's own testbench.
+     - every top-level test uses short frames; ``make test`` takes about seven minutes on
+       two cores
+   * - R11
+     - A table entry is written at tick 0 and a bit flips before the sweep, so the sweep
+       does not mark it, and at tick 65,636 its age reads 100. Or a marked entry gets two
+       flipped bits and its syndrome matches a data column.
+     - critical
+     - A stale flip-flop per entry beside its valid bit. The sweep sets it from the
+       corrected timestamp, an update clears it, and a stale entry never returns data.
+       This is the rule for the last-good table when it is built.
+     - not built yet (last-good table)
+   * - R12
+     - A stuck address bit in one macro of a wide word mixes slices of two rows under one
+       code, and three differing bits can look like a correctable error.
+     - critical
+     - Each macro column carries its own SECDED code with the full address folded in (three
+       slices per histogram word in the default build).
+     - ``make test-accum`` (stuck address bits per macro column)
+   * - R13
+     - The laser stops after coarse shot 200. No later marker comes, the frame never ends
+       and the block never becomes idle.
+     - major
+     - A programmable marker timeout aborts the frame and raises ``MARKER_TIMEOUT``.
+     - ``make test-top-marker_timeout``
+   * - R14
+     - Two strong targets sit in coarse bins 100 and 102. The three-bin rule drops the
+       weaker one and its window never opens.
+     - major
+     - Local maxima need only be two bins apart (which every pair of local maxima is), and
+       their 16 ns windows then abut. Where clamping at an edge makes them overlap, the
+       other window is moved to abut the clamped one.
+     - ``make test-top-two_bin``
+   * - R15
+     - Two events per cycle into one fine bin for a 1,200-shot fine phase clip 2.7 million
+       increments, beyond a 20-bit clip count.
+     - major
+     - The clip count is 22 bits.
+     - ``make test-top-clip_fine``
+   * - R16
+     - An error event arrives in the cycle the host clears its status bit. With the set
+       winning there is no rising edge, so no vector, and the source stays silent.
+     - major
+     - An event queues a vector when its bit is clear or is being cleared in that cycle.
+     - ``make test-top-irq_clear``
