@@ -472,3 +472,9 @@ timestamp is checked for consistency within a frame, not against the prescaler.
 frame, because no abort builds them yet. The testbench does not judge the exact cycle at
 which the marker timeout ends the phase, only that events are rejected from 16 cycles after
 it on.
+
+When the last-good table is built, its tests must include these cases from
+:doc:`design_review`: an entry written at tick 0, one stored bit flipped before the first
+sweep, and a read at tick 65,636, which must return STALE and never data (R11); a marked
+entry with two flipped bits, which must never read as good; and a stuck address bit in one
+macro column of the table, injected per column, which must read CORRUPT (R12).

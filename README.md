@@ -1,0 +1,129 @@
+# Bamberg-TCSPC
+
+Bamberg-TCSPC is a direct time-of-flight histogramming and ranging processor for a 128-pixel
+SPAD lidar receiver, written in SystemVerilog for ASAP7 at 450 MHz. It takes two photon
+timestamps per cycle, builds a coarse and then a zoomed fine histogram per pixel in eight
+SECDED-protected SRAM banks, finds two returns per pixel and writes checked, time-stamped
+128-bit records into a host ring over an AXI4 write master. Registers, counters and the
+interrupt queue sit behind a 32-bit APB4 slave.
+
+```
+   ev lanes x2 ──► ┌─────────┐ inc x2 ┌──────────────┐ scan words ┌───────────┐
+   markers ──────► │ ingress │ ─────► │ accumulator  │ ─(half 0)─►│ peak      │
+                   │         │ ◄───── │ 8 banks,     │            │ search    │
+                   │ windows │  clip  │ SECDED,      │            └─────┬─────┘
+                   └──┬───▲──┘        │ scan, clear  │                  │ ctx
+              shots   │   │ phase     └──────────────┘ ─(half 1)─► ┌────▼─────┐
+                   ┌──▼───┴──┐  drain, scan, clear                 │ fine     │
+                   │sequencer│ ──────────────────────────────────► │ estimator│
+                   └─────────┘                                     └────┬─────┘
+                                                                        │ records
+   APB4 ◄────────► ┌─────────┐  ctrl, status, events               ┌────▼─────┐
+   irq_o ◄──────── │registers│ ◄─────────────────────────────────► │ result   │ ──► AXI4
+                   └─────────┘                                     │ store    │
+                                                                   └──────────┘
+```
+
+## Features
+
+- Two event lanes per cycle (7-bit pixel, 14-bit time at 125 ps, even parity), no
+  backpressure. Parity, pixel, window, phase and fine-window checks, each with a counter.
+- Shot markers with sequence numbers. Lost markers mark the frame degraded and never move a
+  phase boundary.
+- Frames of coarse, gap and fine shots set by registers (400, 20 and 1,200 by default).
+- Eight one-port histogram banks holding both halves, four saturating counters and a 22-bit
+  clip count per word, a read-modify-write pipeline per bank with forwarding, in-flight
+  merge and write-back hold, and a scan that delivers and clears a half at one word per
+  cycle with a guaranteed slot in every 16 cycles.
+- SECDED per macro column, with the physical address folded into the code, so a stuck
+  address bit in any macro is reported as an address error.
+- Coarse peak search: ambient estimate, four-tap matched filter, Poisson threshold of mean
+  plus k standard deviations (k in Q4.4, compared on squares) and two windows per pixel.
+- Fine estimator: background subtraction, up to two peaks per window with a merged flag,
+  centroid interpolation with a sequential divider, walk correction from a 64-entry LUT,
+  per-pixel offset, range in millimeters, intensity and confidence.
+- Records of 128 bits with a CRC-8 check code, frame number and frame timestamp, written in
+  16-beat INCR bursts with up to four outstanding, a write pointer that moves only after
+  OKAY responses, threshold and overflow interrupts.
+- Per-pixel 24-bit loss counters, so accepted events equal histogram counts plus counted
+  losses for every pixel.
+- A 16-deep interrupt queue with threshold, overflow, error and self-test classes.
+- Builds: default (128 pixels, 256 coarse bins, 128 fine bins, 12-bit counters), small
+  (32, 128, 64, 10) and wide (128, 256, 128, 14).
+
+## Layout of the repository
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | the RTL, file list `rtl/bmb_tcspc.f`, top `bmb_tcspc` |
+| `dv/` | testbenches, models, tests, lint top, mutation scripts |
+| `doc/` | specification and design documents (reStructuredText), start at `doc/index.rst` |
+| `syn/` | elaboration, synthesis and timing scripts |
+| `sw/` | C register header `bmb_tcspc_regs.h` |
+
+## Running
+
+The test command, which CI runs on a clean clone, is
+
+```
+.ci/run
+```
+
+It installs NumPy and SciPy into a virtual environment under `build/` and runs
+`make lint test elab mutants`. Verilator 5.052, slang, Yosys 0.69 with read_slang and
+Python 3.11 must be on the path.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on each of the three builds (waivers in `dv/lint/verilator.vlt`, each with its reason) |
+| `make test` | every unit and top-level test (list in `dv/tests/Makefile.inc`) |
+| `make elab` | Yosys reads the default build and fails on latches, loops, undriven or multiply driven nets |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test |
+| `make synth` | ASAP7 synthesis and OpenSTA timing at 450 MHz (outside CI) |
+
+## Measured results
+
+All figures are from the default build unless a build is named. Each names the make
+target that measured it.
+
+| Target (requirement) | Measured | Make target |
+|---|---|---|
+| No event lost at two events every cycle through a full 400-shot coarse phase | 0 dropped of 900,000 for uniform, one bin, every pixel in one bin, one pixel over all bins, strides 1 to 64, periodic, sunlight and retroreflector (670,530 counted clips) | `make test-top-throughput` |
+| Coarse-to-fine turnaround for 128 pixels at most 16,384 cycles | 8,226 cycles | `make test-top-turnaround` |
+| Range within 2 mm of the NumPy model on 10,000 single-target pixels | worst 0.573 mm over 10,112 pixels (12,635 returns) | `make test-fine` |
+| Range of full-block frames against the NumPy model | worst 0.536 mm over 280 pixels | `make test-top-model` |
+| Accepted events equal histogram counts plus counted losses, per pixel | exact in every top-level test, including 2,844,000 events into one fine bin (2,695,905 clipped) | `make test-top-clip_fine` and the other top-level tests |
+| Histogram scan | 8,198 cycles for 8,192 words; clear of one half 1,025 cycles | `make test-accum` |
+| Every single-bit SRAM error corrected, double-bit and stuck address bits flagged | every used bit position of a word corrected; double-bit errors and 33 stuck address bits over the three macro columns flagged | `make test-accum`, `make test-top-ecc` |
+| 450 MHz in ASAP7 | SYNTH_FIGURES | `make synth` |
+
+The accuracy comparison accepts a record that matches the model with the ambient moved by
+one background step where the floored fixed-point background falls on the other side of a
+decision (see the fine estimator's Testbench files section). The range must still be within
+2 mm.
+
+## Known issues
+
+- The records of an aborted frame (cause sequence) are not built. `make test-top-abort`
+  fails for this reason and is listed as a known failure, so it does not fail `make test`.
+- A stream constructed to put two distinct words per cycle into one histogram bank loses
+  events, because a one-port bank cannot serve four accesses per cycle. Every loss is
+  counted, so the per-pixel invariant holds (675,992 of 900,000 dropped in
+  `make test-top-throughput`). Lifting it would need a private one-read-one-write copy per
+  lane, four times the SRAM.
+- Not built yet: the last-good table with its freshness readout and snapshot, the wrap
+  sweep, the record age check at the ring (the timestamp input of the result store is
+  unused), engine watchdogs, the ring re-arm after an error response beyond disable and
+  enable, and the host self-test. The interrupt sources for them exist but never fire.
+- Not tested at the top level yet: disable in each phase with the tail, the ECC injection
+  campaign over every pixel and frame, the maintenance and injection registers, ring
+  re-enable with bursts outstanding.
+- Not run yet: `make coverage`, `make formal` and `make pnr` (no layout). `make synth` is
+  synthesis and static timing before placement, with an ideal clock and no wire
+  parasitics, at the slow corner only.
+- The ingress is large (about 90,000 generic cells before mapping), mostly the window table
+  with four read ports and the loss counters with three update ports.
+- The maintenance port waits behind accumulation, clear and scan, so under continuous
+  traffic to one word it can wait without bound. It is meant for an idle block.
+- `.ci/run` takes longer than the ten-minute aim: the top-level tests take about seven
+  minutes on two cores, and each top-level mutant compiles the whole design.
