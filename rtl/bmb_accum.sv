@@ -457,6 +457,10 @@ module bmb_accum
 
   // Assertions
 `ifndef SYNTHESIS
+  // A maintenance request is taken only while the port shows ready
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   maint_valid_i && maint_state_q == MaintIdle |-> maint_ready_o);
+
   // An accepted pair on one word moves together
   assert property (@(posedge clk_i) disable iff (!rst_ni) same_word |-> take[0] == take[1]);
 
