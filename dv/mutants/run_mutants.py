@@ -10,7 +10,9 @@ Verdicts:
   timeout      the target ran past --timeout seconds of wall clock
   stale        the row's old text is no longer in the file (redraw or fix the row)
   baseline     the target fails on the unmutated RTL, so the row proves nothing
-Only killed counts as killed. The run exits nonzero if any other row has no waiver.
+Only killed counts as killed. The run exits nonzero if any other row has no waiver, except a
+survivor listed in the known-survivors file, which is printed as such and must be in the
+known-issues list until a test kills it.
 """
 
 import argparse
@@ -153,6 +155,8 @@ def main():
     parser.add_argument("--make", default="make")
     parser.add_argument("--slang", default="slang")
     parser.add_argument("--ids", nargs="*", help="run only these rows")
+    parser.add_argument("--known", default="dv/mutants/known_survivors.tsv",
+                        help="survivors still waiting for a test: id and reason per line")
     parser.add_argument("--no-baseline", action="store_true",
                         help="skip the check that each target passes unmutated")
     args = parser.parse_args()
@@ -188,7 +192,14 @@ def main():
     results.sort(key=lambda item: item[0]["id"])
     print()
     print(f"{'id':<6} {'verdict':<12} {'category':<8} {'target':<16} {'where':<30} change / waiver")
+    known = {}
+    if args.known and os.path.exists(args.known):
+        for line in open(args.known):
+            if line.strip() and not line.startswith("#"):
+                key, _, reason = line.rstrip("\n").partition("\t")
+                known[key.strip()] = reason.strip()
     bad = []
+    known_hit = []
     for row, verdict, _ in results:
         where = f"{os.path.basename(row['file'])}:{row['line']}"
         print(f"{row['id']:<6} {verdict:<12} {row['category']:<8} {row['target']:<16} {where:<30} "
@@ -196,8 +207,13 @@ def main():
         if verdict != "killed":
             if row["waiver"].strip():
                 print(f"{'':<6} waived: {row['waiver'].strip()}")
+            elif row["id"] in known and verdict == "survived":
+                print(f"{'':<6} KNOWN SURVIVOR, needs a test: {known[row['id']]}")
+                known_hit.append(row["id"])
             else:
                 bad.append(row["id"])
+        elif row["id"] in known:
+            print(f"{'':<6} killed now: take it off {args.known}")
     counts = {}
     for _, verdict, _ in results:
         counts[verdict] = counts.get(verdict, 0) + 1
@@ -207,6 +223,9 @@ def main():
         cat = [v for r, v, _ in results if r["category"] == category]
         if cat:
             print(f"mutants: {category}: {cat.count('killed')} of {len(cat)} killed")
+    if known_hit:
+        print(f"mutants: known survivors, listed in {args.known} and the known issues: "
+              f"{' '.join(known_hit)}")
     if bad:
         print(f"mutants: not killed and not waived: {' '.join(bad)} (logs in {args.build}/<id>/run.log)")
         return 1
