@@ -115,7 +115,7 @@ There are two timing exceptions, both about the reset:
 Results
 -------
 
-Measured with ``make synth`` on the default build, slow corner.
+Measured with ``make synth`` on the default build, slow corner, on the RTL of this release.
 
 .. list-table::
    :header-rows: 1
@@ -125,19 +125,19 @@ Measured with ``make synth`` on the default build, slow corner.
      - Value
      - Unit
    * - Worst setup slack
-     - +69.0
+     - -581.3
      - ps
    * - Total negative slack
-     - 0.0
+     - -460,471.3
      - ps
    * - Failing endpoints
-     - 0 of 39,834
+     - 1,632 of 41,394
      -
    * - Standard cells
-     - 295,888
+     - 315,693
      -
    * - Standard cell area
-     - 38,284.7
+     - 40,654.4
      - µm²
    * - SRAM macros (``fakeram7_2048x39``)
      - 24
@@ -146,10 +146,14 @@ Measured with ``make synth`` on the default build, slow corner.
      - 80,492.6
      - µm²
    * - Total area
-     - 118,777.2
+     - 121,147.0
      - µm²
 
-Every unit meets 450 MHz. The worst path into each unit, also from ``make synth``:
+450 MHz is missed. Every failing endpoint is in the accumulator's bank queues. The paths start
+at the read pointer of an ingress lane FIFO and run through the bank's new same-row merge
+(a row compare against every queued entry and the merged increment) into the queue head
+register. Before that merge was added, the same flow gave +69.0 ps worst slack with 295,888
+cells, so the merge compare must be pipelined. The worst path into each other unit:
 
 .. list-table::
    :header-rows: 1
@@ -159,28 +163,28 @@ Every unit meets 450 MHz. The worst path into each unit, also from ``make synth`
      - Slack (ps)
      - Worst path
    * - ``bmb_accum``
-     - 69.0
+     - -581.3
      - Read pointer of a lane FIFO in the ingress to the head register of a bank
-   * - ``bmb_fine``
-     - 326.7
-     - ``st_count_q`` to ``buf_peak_count_q``
-   * - ``bmb_peak``
-     - 327.6
-     - ``taps_q`` to ``tap_square_sum_q``
    * - ``bmb_regs``
-     - 336.2
+     - 282.5
      - ``paddr_i`` to ``error_q`` (write checks)
+   * - ``bmb_peak``
+     - 330.2
+     - ``taps_q`` to ``tap_square_sum_q``
    * - ``bmb_ingress``
-     - 346.2
+     - 363.0
      - ``slot_pixel`` to ``count_q`` in the loss counters
+   * - ``bmb_fine``
+     - 485.0
+     - ``st_count_q`` to ``buf_peak_count_q``
    * - ``bmb_result``
-     - 533.8
+     - 536.6
      - ``res_o`` of the fine estimator to ``in_record_q``
    * - ``bmb_seq``
-     - 557.3
+     - 576.5
      - ``frame_end_q`` to ``degraded_frames_q``
    * - Top-level ports
-     - 1303.7
+     - 1314.7
      - ``count_o`` of the interrupt queue to ``irq_o``
 
 Timing fixes in the RTL
@@ -194,7 +198,7 @@ arrives, because it absorbs back-to-back requests for the same word. The path go
 queue head through the row compares against every pipeline stage, the merge of pending
 increments and the saturating add. Each bank keeps its queue head in a register, loaded
 with the entry that will be at the read pointer after this cycle's pop, merges and pushes,
-so the compares start from a flop and not from the eight-way queue multiplexer. The
+so the compares start from a flop and not from the queue. The
 saturating add finds a counter's overflow from its headroom (the inverted count) and the
 short delta, and adds the overflow to the clip count with a carry select. So the late delta
 never runs through a counter's carry chain and the 22-bit clip adder in series.

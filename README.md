@@ -95,7 +95,7 @@ target that measured it.
 | Accepted events equal histogram counts plus counted losses, per pixel | exact in every top-level test, including 2,844,000 events into one fine bin (2,695,905 clipped) | `make test-top-clip_fine` and the other top-level tests |
 | Histogram scan | 8,198 cycles for 8,192 words; clear of one half 1,025 cycles | `make test-accum` |
 | Every single-bit SRAM error corrected, double-bit and stuck address bits flagged | every used bit position of a word corrected; double-bit errors and 33 stuck address bits over the three macro columns flagged | `make test-accum`, `make test-top-ecc` |
-| 450 MHz in ASAP7 | SYNTH_FIGURES | `make synth` |
+| 450 MHz in ASAP7 (slow corner, before placement) | missed: worst setup slack -581.3 ps, 1,632 failing endpoints, all in the accumulator bank queues; 315,693 cells, 121,147 um^2 with 24 macros | `make synth` |
 
 The accuracy comparison accepts a record that matches the model with the ambient moved by
 one background step where the floored fixed-point background falls on the other side of a
@@ -118,6 +118,10 @@ decision (see the fine estimator's Testbench files section). The range must stil
 - Not tested at the top level yet: disable in each phase with the tail, the ECC injection
   campaign over every pixel and frame, the maintenance and injection registers, ring
   re-enable with bursts outstanding.
+- 450 MHz is missed by 581 ps before placement. Every failing path runs from an ingress
+  lane FIFO through the new same-row merge of an accumulator bank queue into its head
+  register. The design met 450 MHz with +69 ps slack before that merge was added to stop
+  the retroreflector stream from dropping events, so the merge compare must be pipelined.
 - Not run yet: `make coverage`, `make formal` and `make pnr` (no layout). `make synth` is
   synthesis and static timing before placement, with an ideal clock and no wire
   parasitics, at the slow corner only.
@@ -125,5 +129,12 @@ decision (see the fine estimator's Testbench files section). The range must stil
   with four read ports and the loss counters with three update ports.
 - The maintenance port waits behind accumulation, clear and scan, so under continuous
   traffic to one word it can wait without bound. It is meant for an idle block.
-- `.ci/run` takes longer than the ten-minute aim: the top-level tests take about seven
-  minutes on two cores, and each top-level mutant compiles the whole design.
+- Seven of the 30 deliberate test bugs survive and still need a test or a proof of
+  equivalence: M0003, M0015, M0024, M0026, M0027, M0029 and M0030, four of them flips or
+  removals of reset values. They are listed with their reasons in
+  `dv/mutants/known_survivors.tsv`, which `make mutants` reports without failing. Two more
+  survivors are waived as equivalent in the table (M0008, M0010). In the last full run 21
+  of 30 were killed (11 of 15 control, 10 of 15 data), counting M0001, which the maintenance
+  handshake assertion added after that run kills.
+- `.ci/run` takes longer than the ten-minute aim: 29 minutes on an eight-core machine, most
+  of it the mutants, because each top-level mutant compiles the whole design.
