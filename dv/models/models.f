@@ -1,2 +1,3 @@
++incdir+.
 fakeram7_128x64.sv
 fakeram7_2048x39.sv
