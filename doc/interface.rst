@@ -346,7 +346,8 @@ read of ``IRQ_VECTOR`` pops the head.
    * - 4
      - RING_ERROR
      - error
-     - an AXI response is SLVERR or DECERR
+     - an AXI response is SLVERR or DECERR, or a response has not come within ``WATCHDOG``
+       cycles
    * - 5
      - LANE_PARITY
      - error
@@ -374,7 +375,7 @@ read of ``IRQ_VECTOR`` pops the head.
    * - 11
      - WATCHDOG
      - error
-     - an engine watchdog expired
+     - the watchdog of the peak search or the fine estimator expired
    * - 12
      - MARKER_TIMEOUT
      - error
@@ -382,7 +383,11 @@ read of ``IRQ_VECTOR`` pops the head.
    * - 13
      - ECC_CORRECTED
      - error
-     - a single-bit error was corrected
+     - a single-bit error was corrected in the histogram SRAM or the last-good table
+   * - 14
+     - TABLE_ERROR
+     - error
+     - an uncorrectable or address error in the last-good table, found by a read or the sweep
    * - 15
      - SELF_TEST
      - self-test
@@ -392,6 +397,152 @@ The class codes are 0 threshold, 1 overflow, 2 error and 3 self-test. Several ev
 cycle are queued in source order over the following cycles. A vector that meets a full
 queue is dropped and sets ``IRQ_STATUS.LOST``, except that a push and a pop in the same
 cycle both take place.
+
+Aborted frames and watchdogs
+----------------------------
+
+Every pixel of an aborted frame gets exactly one record with CAUSE 3 (sequence), in pixel
+order, with both returns zero. The records carry the aborted frame's number and timestamp
+and its degraded flag. They follow the records of any estimation that was under way when
+the frame was aborted.
+
+The peak search and the fine estimator each have a watchdog. While the engine is busy, a
+counter counts the cycles since the engine last made progress (took a scan word or put out
+a context entry or a record). When it reaches ``WATCHDOG`` (0 turns the watchdogs off), the
+pixel in progress is given up. Its record says CAUSE 4 (watchdog), or for the peak search
+its context entry has no windows and cause watchdog, so that the pixel's record of the next
+estimation says CAUSE 4. The engine drops the rest of that pixel's scan words and goes on
+with the next pixel. ``WATCHDOGS`` counts each expiry and the WATCHDOG event fires. Every
+pixel still gets exactly one record.
+
+Record age
+----------
+
+The block's timestamp is a 16-bit counter, 0 after reset, that advances once every
+``TS_PRESCALE + 1`` cycles and wraps. It can be read in ``TIMESTAMP``. The age of a record
+or table entry is ``(TIMESTAMP - its timestamp) mod 2^16``. Each pixel has a maximum age
+``MAX_AGE[p]`` of 14 bits (reset value 16,383).
+
+The wrap sweep starts each time the timestamp crosses a multiple of 32,768 ticks. It marks
+as stale every table entry, every record waiting in the result store and every frame
+timestamp held for a frame still being processed whose age is 16,384 ticks or more. A
+marked item stays marked, so an age can never wrap back to a small value unnoticed. A
+record of a marked frame, or a marked record, is never sent and never enters the last-good
+table.
+
+A record is committed when the ring writer moves it into a burst. Ring slots are given out
+at commit, and a record's AW transfer is offered at most 32 cycles after its commit. At
+commit a record whose age is above its pixel's ``MAX_AGE``, or that is marked stale, is
+dropped, takes no slot and is counted in ``RING_DROP_AGE``. So no record leaves the block
+older than its maximum age at commit.
+
+Last-good table
+---------------
+
+The last-good table holds, for each pixel, the newest record with CAUSE 0 that the block
+produced and that was not marked stale. Reset empties every entry. The host reads an entry
+through four APB words at ``LG[p]``. A read of word 0 reads the entry from the table,
+corrects it, checks it and captures the result in a snapshot tagged with the pixel. Words 1
+to 3 of the same pixel then come from that snapshot, so the four words always belong to one
+entry even when the table is updated between the reads.
+
+Data words carry the record without its PIXEL field, 31 bits per word, with bit 31 clear.
+With ``P = {record[127:120], record[112:0]}`` (121 bits), word ``w`` holds
+``P[31w+30 : 31w]`` in bits 30:0 (word 3 holds ``P[120:93]`` in bits 27:0 and zero above).
+An error word has bit 31 set, which no data word has:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Word
+     - Value
+     - Returned when
+   * - EMPTY
+     - 0x8000_0001
+     - the entry has not been written since reset, or was emptied by the self-test
+   * - STALE
+     - 0x8000_0002
+     - the entry is marked stale by the sweep, or its age is above ``MAX_AGE[p]``
+   * - CORRUPT
+     - 0x8000_0003
+     - the entry has an uncorrectable or address error, or its record check code is wrong
+   * - NO-SNAPSHOT
+     - 0x8000_0004
+     - a read of word 1 to 3 when the snapshot is not valid or belongs to another pixel
+
+The checks are made in the order of the table, and the first that holds decides. An entry
+that reads EMPTY, STALE or CORRUPT on word 0 returns the same error word on words 1 to 3 of
+the same pixel. Reset clears the snapshot's valid bit, so after reset words 1 to 3 of every
+pixel read NO-SNAPSHOT. A read of word 0 of another pixel replaces the snapshot. A read of
+word 0 keeps ``PREADY`` low until the entry has been read, at most 300 cycles, because the
+sweep has priority on the table port. Words 1 to 3 take no wait state.
+
+The error log follows the same rule. A read of ``ERRLOG_KIND`` captures the whole log in a
+snapshot, and the other ``ERRLOG_*`` registers read from it. Without a valid snapshot they
+read NO-SNAPSHOT. Reset and every write to ``ERRLOG_KIND`` clear the snapshot's valid bit.
+
+Self-test
+---------
+
+The host starts the self-test by writing ``SELFTEST_CTRL.GO`` while ``STATUS.IDLE`` is high
+and ``CTRL.ENABLE`` is low. Otherwise the write ends with ``PSLVERR``. While it runs,
+``STATUS.IDLE`` is low, ``SELFTEST_STATUS.BUSY`` is high and writes that set
+``CTRL.ENABLE`` are refused with ``PSLVERR``. The self-test:
+
+1. writes histogram bank 0, rows 0, 1 and 2 of slice 0 with a single-bit, a double-bit and
+   a folded-address fault (through the maintenance port and the injection controls), reads
+   each back through the decoder and expects corrected, uncorrectable and address results;
+2. writes last-good entry 0 with a double-bit fault and expects CORRUPT on its word 0;
+3. writes last-good entry 1 with a good record whose timestamp is 16,384 ticks old and
+   expects STALE on its word 0;
+4. writes zero to the three histogram words and reads them back as zero, and empties the
+   two table entries and expects EMPTY.
+
+It then sets one pass bit per check in ``SELFTEST_STATUS``, sets DONE, clears BUSY and
+raises the SELF_TEST event. The faults it finds are logged and counted and raise their
+events as any other fault would. Entries 0 and 1 of the last-good table are empty after a
+self-test.
+
+Reset
+-----
+
+``rst_ni`` resets every unit at once. The table below says what each part of the block holds
+after reset. No port takes a transfer while the logic behind it is in reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Part
+     - After reset
+   * - Event lanes, markers
+     - Ignored while in reset. From the first cycle after reset every event is checked and,
+       with no frame running, rejected as outside a phase.
+   * - APB slave
+     - ``PREADY`` low in reset. Every register at its reset value. A transfer that started in
+       reset completes after it as described in :doc:`registers`.
+   * - AXI master
+     - ``AWVALID``, ``WVALID`` and ``BREADY`` low in reset. Outstanding bursts are abandoned,
+       so the interconnect must be reset together with the block.
+   * - Interrupts
+     - Queue empty, ``irq_o`` low, every ``EVENT_STATUS`` bit clear, nothing pending.
+   * - Ingress
+     - Counters, loss counters and lane queues cleared. The window table is invalid.
+   * - Accumulator
+     - Queues and pipelines empty. The histogram SRAM is not reset. The sequencer clears
+       both halves before the first frame.
+   * - Peak search, fine estimator
+     - Idle. The context table is invalid. Calibration registers at their reset values.
+   * - Sequencer
+     - Idle, no frame running, timestamp 0. The power-up clear runs, then
+       ``STATUS.CLEARED`` is set. The first frame estimates nothing.
+   * - Result store
+     - Record queue empty, ring disabled, pointers 0. Every last-good entry EMPTY, the
+       snapshot invalid, the table SRAM not reset.
+   * - Registers
+     - Reset values of :doc:`registers`. Error log empty, snapshot invalid, self-test idle
+       with no pass bit set.
 
 Where requests meet
 -------------------
@@ -430,6 +581,13 @@ Where requests meet
        afterwards are dropped and counted in ``RING_DROP_FULL``.
    * - Register write to an idle-only register while a frame runs
      - Refused with PSLVERR and no effect.
+   * - Table read (APB word 0), wrap sweep and table update on the table port
+     - The sweep goes first, then updates, then the APB read. The read returns the entry
+       before or after an update, never a mix.
+   * - Wrap sweep and an update of the same entry
+     - The update wins and clears the entry's stale mark. The sweep reads the entry again.
+   * - A record committed in the cycle the sweep marks it
+     - The mark counts, and the record is dropped into ``RING_DROP_AGE``.
 
 Bank conflicts
 --------------

@@ -77,7 +77,7 @@ only be written while ``STATUS.IDLE`` is high. "Ring off" means it can only be w
      - ``STATUS``
      - RO
      - [0] IDLE, [1] CLEARED, [3:2] PHASE (0 idle, 1 coarse, 2 gap, 3 fine), [4]
-       RING_HALTED, [27:16] FRAME
+       RING_HALTED, [5] SELFTEST_BUSY, [27:16] FRAME
    * - 0x010
      - ``COARSE_SHOTS``
      - RW idle
@@ -113,7 +113,8 @@ only be written while ``STATUS.IDLE`` is high. "Ring off" means it can only be w
    * - 0x030
      - ``WATCHDOG``
      - RW
-     - [23:0] cycles (1000000)
+     - [23:0] cycles, 0 turns the engine watchdogs and the ring response watchdog off
+       (1000000)
    * - 0x040
      - ``PEAK_K``
      - RW idle
@@ -186,6 +187,19 @@ only be written while ``STATUS.IDLE`` is high. "Ring off" means it can only be w
      - ``RING_DROP_FIFO``
      - RO
      - [31:0]
+   * - 0x0A4
+     - ``RING_DROP_AGE``
+     - RO
+     - [31:0] records dropped at commit for their age or a stale mark
+   * - 0x0A8
+     - ``RING_ERR_ADDR``
+     - RO
+     - [31:0] AWADDR of the burst that halted the ring
+   * - 0x0AC
+     - ``RING_ERR_CAUSE``
+     - RO
+     - [1:0] 0 none, 1 response timeout, 2 SLVERR, 3 DECERR. Cleared with ``RING_ERR_ADDR``
+       when the ring is enabled
    * - 0x100 to 0x120
      - ``REJ_PARITY``, ``REJ_PIXEL``, ``REJ_WINDOW``, ``REJ_PHASE``, ``REJ_FINE``,
        ``ACCEPTED``, ``DROPPED``, ``MARKER_PARITY``, ``SHOTS_LOST``
@@ -196,6 +210,12 @@ only be written while ``STATUS.IDLE`` is high. "Ring off" means it can only be w
        ``ECC_CORRECTED``, ``ECC_UNCORRECTABLE``
      - RO
      - [31:0] sequencer and accumulator counters, in this order, 4 bytes apart
+   * - 0x13C to 0x150
+     - ``WATCHDOGS``, ``TABLE_UPDATES``, ``TABLE_CORRECTED``, ``TABLE_UNCORRECTABLE``,
+       ``SWEEPS``, ``SWEEP_MARKED``
+     - RO
+     - [31:0] engine watchdog expiries, last-good table writes, corrected and uncorrectable
+       table reads, wrap sweeps started, entries and records marked stale by the sweep
    * - 0x180
      - ``ERRLOG_KIND``
      - RW, any write clears the log
@@ -273,6 +293,31 @@ only be written while ``STATUS.IDLE`` is high. "Ring off" means it can only be w
      - ``INJECT_FOLD``
      - RW
      - [13:0] flip of the folded address ``{bank, row}`` (0)
+   * - 0x200
+     - ``SELFTEST_CTRL``
+     - RW idle
+     - [0] GO (write 1 to start, reads 0)
+   * - 0x204
+     - ``SELFTEST_STATUS``
+     - RO
+     - [0] BUSY, [1] DONE, pass bits [8] CORRECTED, [9] DOUBLE, [10] ADDRESS, [11]
+       TABLE_CORRUPT, [12] TABLE_STALE, [13] CLEARED (0)
+   * - 0x210
+     - ``LG_INJECT_CTRL``
+     - RW
+     - [0] ARM, [5:4] SLICE, [14:8] PIXEL (0)
+   * - 0x214
+     - ``LG_INJECT_FLIP``
+     - RW
+     - [31:0] flip bits 31:0 of the 64-bit table macro word (0)
+   * - 0x218
+     - ``LG_INJECT_FLIP_HIGH``
+     - RW
+     - [31:0] flip bits 63:32 (0)
+   * - 0x21C
+     - ``LG_INJECT_FOLD``
+     - RW
+     - [6:0] flip of the folded pixel index (0)
    * - 0x1000 + 4p
      - ``LOSS[p]``
      - RO, one wait state
@@ -293,6 +338,22 @@ only be written while ``STATUS.IDLE`` is high. "Ring off" means it can only be w
      - ``WALK[i]``
      - RW idle
      - [15:0] signed Q8.8 ticks (0), i < 64
+   * - 0x2000 + 16p + 4w
+     - ``LG[p]`` word w
+     - RO, word 0 waits
+     - last-good entry of pixel p, see :doc:`interface` (Last-good table)
+   * - 0x2800 + 4p
+     - ``MAX_AGE[p]``
+     - RW
+     - [13:0] ticks (16383), used from the cycle after the write
+   * - 0x3000 + 8p
+     - ``CONTEXT[p]`` word 0
+     - RO, one wait state
+     - [23:0] AMBIENT of the pixel's last peak search
+   * - 0x3004 + 8p
+     - ``CONTEXT[p]`` word 1
+     - RO, one wait state
+     - [1:0] WIN_VALID, [3:2] TAG, [6:4] CAUSE, [7] SATURATED
 
 Range checks
 ------------

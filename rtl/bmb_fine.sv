@@ -10,7 +10,8 @@ module bmb_fine
     parameter type scan_word_t = bmb_pkg::scan_word_t,
     parameter type ctx_t = bmb_pkg::ctx_t,
     parameter type win_entry_t = bmb_pkg::win_entry_t,
-    parameter type rec_body_t = bmb_pkg::rec_body_t
+    parameter type rec_body_t = bmb_pkg::rec_body_t,
+    parameter type res_t = bmb_pkg::res_t
 ) (
     input logic  clk_i,
     input logic  rst_ni,
@@ -30,7 +31,17 @@ module bmb_fine
     input  logic        start_i,
     input  frame_info_t frame_i,
     input  logic        deadline_i,
+    input  logic        watchdog_i,
     output logic        busy_o,
+    output logic        progress_o,
+
+    // Wrap sweep
+    input logic [TsBits-1:0] timestamp_i,
+    input logic              ts_sweep_i,
+
+    // Context table window
+    input  logic [PixelBits-1:0] ctx_rd_pixel_i,
+    output ctx_t                 ctx_rd_o,
 
     // Fine words of half 1
     input  logic       scan_valid_i,
@@ -40,7 +51,7 @@ module bmb_fine
 
     // Records
     output logic      res_valid_o,
-    output rec_body_t res_o,
+    output res_t      res_o,
     input  logic      res_ready_i
 );
 
@@ -376,7 +387,12 @@ module bmb_fine
 
   assign busy_o = active_q;
   assign res_valid_o = res_valid_q;
-  assign res_o = res_q;
+  assign res_o.body = res_q;
+  assign res_o.stale = 1'b0;
+
+  // Not built yet: watchdog, sweep marks and the context window
+  assign progress_o = 1'b0;
+  assign ctx_rd_o = '0;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -399,8 +415,8 @@ module bmb_fine
   // Records leave in pixel order
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    res_valid_o && res_ready_i && !last_q |=> !res_valid_o
-                   || res_o.pixel == $past(
-      res_o.pixel
+                   || res_o.body.pixel == $past(
+      res_o.body.pixel
   ) + 1'b1);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(busy_o) |-> $past(res_ready_i));
 `endif

@@ -18,7 +18,9 @@ module bmb_peak
     input  logic                     start_i,
     input  logic       [TagBits-1:0] tag_i,
     input  logic                     deadline_i,
+    input  logic                     watchdog_i,
     output logic                     busy_o,
+    output logic                     progress_o,
     input  logic                     scan_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // The half and clip fields belong to other consumers of the scan
@@ -522,6 +524,9 @@ module bmb_peak
   if (Words < FinishCycles) begin : gen_words_check
     $error("a pixel is shorter than its finishing steps");
   end
+
+  // Not built yet: watchdog
+  assign progress_o = 1'b0;
 
   // Assertions
 `ifndef SYNTHESIS

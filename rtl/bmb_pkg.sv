@@ -255,6 +255,8 @@ package bmb_pkg;
     logic [FrameBits-1:0] frame;
     logic [TsBits-1:0] timestamp;
     logic degraded;
+    logic aborted;
+    logic stale;
   } frame_info_t;
 
   // One return of a record
@@ -287,6 +289,51 @@ package bmb_pkg;
     logic [CheckBits-1:0] check;
     rec_body_t body;
   } record_t;
+
+  // Fine estimator to result store: a record body and the sweep's mark on its frame
+  typedef struct packed {
+    logic stale;
+    rec_body_t body;
+  } res_t;
+
+  // Ages and the wrap sweep
+  localparam int unsigned MaxAgeBits = 14;
+  localparam int unsigned StaleTicks = 16384;
+
+  // Last-good table port of the register unit
+  typedef enum logic [1:0] {
+    LgRead       = 2'd0,
+    LgWrite      = 2'd1,
+    LgInvalidate = 2'd2
+  } lg_op_e;
+
+  typedef struct packed {
+    lg_op_e op;
+    logic [PixelBits-1:0] pixel;
+    logic [1:0] word;
+    record_t record;
+  } lg_req_t;
+
+  typedef struct packed {
+    logic [ApbDataBits-1:0] data;
+  } lg_rsp_t;
+
+  // Readout words: bit 31 set marks an error word, which no data word has
+  localparam logic [31:0] LgWordEmpty = 32'h8000_0001;
+  localparam logic [31:0] LgWordStale = 32'h8000_0002;
+  localparam logic [31:0] LgWordCorrupt = 32'h8000_0003;
+  localparam logic [31:0] LgWordNoSnapshot = 32'h8000_0004;
+
+  // Error injection on the next write of one last-good table entry
+  localparam int unsigned LgFoldBits = PixelBits;
+
+  typedef struct packed {
+    logic arm;
+    logic [PixelBits-1:0] pixel;
+    logic [1:0] slice;
+    logic [SmallMacroWidth-1:0] flip;
+    logic [LgFoldBits-1:0] fold_flip;
+  } lg_inject_t;
 
   // Record check code: CRC-8 with polynomial 0x2F, initial value 0xFF, final XOR 0xFF,
   // over the 120 body bits from bit 119 down to bit 0
@@ -374,6 +421,7 @@ package bmb_pkg;
   localparam int unsigned SrcWatchdog = 11;
   localparam int unsigned SrcMarkerTimeout = 12;
   localparam int unsigned SrcEccCorrected = 13;
+  localparam int unsigned SrcTableError = 14;
   localparam int unsigned SrcSelfTest = 15;
 
   function automatic irq_class_e irq_class(int unsigned source);
@@ -408,6 +456,7 @@ package bmb_pkg;
     logic [23:0] watchdog_cycles;
     logic [PixelsMax-1:0][15:0] offset;
     logic [WalkEntries-1:0][15:0] walk;
+    logic [PixelsMax-1:0][MaxAgeBits-1:0] max_age;
     logic ring_enable;
     logic [AxiAddrBits-1:0] ring_base;
     logic [4:0] ring_log2size;
@@ -438,6 +487,7 @@ package bmb_pkg;
     logic [31:0] degraded_frames;
     logic [31:0] turnaround;
     logic [31:0] deadline_misses;
+    logic [31:0] watchdogs;
   } seq_stat_t;
 
   typedef struct packed {
@@ -450,7 +500,15 @@ package bmb_pkg;
     logic [31:0] sent;
     logic [31:0] dropped_full;
     logic [31:0] dropped_fifo;
+    logic [31:0] dropped_age;
     logic halted;
+    logic [AxiAddrBits-1:0] error_addr;
+    logic [1:0] error_cause;
+    logic [31:0] table_updates;
+    logic [31:0] table_corrected;
+    logic [31:0] table_uncorrectable;
+    logic [31:0] sweeps;
+    logic [31:0] sweep_marked;
   } result_stat_t;
 
 endpackage

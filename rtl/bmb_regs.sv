@@ -11,7 +11,10 @@ module bmb_regs
     parameter bmb_cfg_t Cfg = CfgDefault,
     parameter type win_entry_t = bmb_pkg::win_entry_t,
     parameter type maint_req_t = bmb_pkg::maint_req_t,
-    parameter type maint_rsp_t = bmb_pkg::maint_rsp_t
+    parameter type maint_rsp_t = bmb_pkg::maint_rsp_t,
+    parameter type ctx_t = bmb_pkg::ctx_t,
+    parameter type lg_req_t = bmb_pkg::lg_req_t,
+    parameter type lg_rsp_t = bmb_pkg::lg_rsp_t
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -49,6 +52,15 @@ module bmb_regs
     input  logic                              inject_done_i,
     input  logic                              ecc_valid_i,
     input  ecc_evt_t                          ecc_i,
+    output logic          [    PixelBits-1:0] ctx_rd_pixel_o,
+    input  ctx_t                              ctx_rd_i,
+    output logic                              lg_req_valid_o,
+    output lg_req_t                           lg_req_o,
+    input  logic                              lg_req_ready_i,
+    input  logic                              lg_rsp_valid_i,
+    input  lg_rsp_t                           lg_rsp_i,
+    output lg_inject_t                        lg_inject_o,
+    input  logic                              lg_inject_done_i,
     input  logic          [   IrqSources-1:0] irq_event_i,
     output logic                              irq_o
 );
@@ -679,6 +691,12 @@ module bmb_regs
     ctrl_o.ring_rptr     = ring_rptr_q;
     ctrl_o.ring_level    = ring_level_q;
   end
+
+  // Not built yet: context window, last-good table and its injection
+  assign ctx_rd_pixel_o = '0;
+  assign lg_req_valid_o = 1'b0;
+  assign lg_req_o = '0;
+  assign lg_inject_o = '0;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -8,7 +8,10 @@ module bmb_result
   import bmb_pkg::*;
 #(
     parameter bmb_cfg_t Cfg = CfgDefault,
-    parameter type rec_body_t = bmb_pkg::rec_body_t
+    parameter type rec_body_t = bmb_pkg::rec_body_t,
+    parameter type res_t = bmb_pkg::res_t,
+    parameter type lg_req_t = bmb_pkg::lg_req_t,
+    parameter type lg_rsp_t = bmb_pkg::lg_rsp_t
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
@@ -17,8 +20,9 @@ module bmb_result
     input  ctrl_t                            ctrl_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [       TsBits-1:0] timestamp_i,
+    input  logic                             ts_sweep_i,
     input  logic                             res_valid_i,
-    input  rec_body_t                        res_i,
+    input  res_t                             res_i,
     output logic                             res_ready_o,
     output logic         [    AxiIdBits-1:0] m_axi_awid_o,
     output logic         [  AxiAddrBits-1:0] m_axi_awaddr_o,
@@ -44,7 +48,18 @@ module bmb_result
     output logic                             evt_threshold_o,
     output logic                             evt_ring_overflow_o,
     output logic                             evt_result_overflow_o,
-    output logic                             evt_ring_error_o
+    output logic                             evt_ring_error_o,
+
+    // Last-good table
+    input  logic                             lg_req_valid_i,
+    input  lg_req_t                          lg_req_i,
+    output logic                             lg_req_ready_o,
+    output logic                             lg_rsp_valid_o,
+    output lg_rsp_t                          lg_rsp_o,
+    input  lg_inject_t                       lg_inject_i,
+    output logic                             lg_inject_done_o,
+    output logic                             evt_table_error_o,
+    output logic                             evt_table_corrected_o
 );
 
   localparam int unsigned RecordFifoDepth = 32;
@@ -95,8 +110,8 @@ module bmb_result
 
   always_ff @(posedge clk_i) begin
     if (res_valid_i) begin
-      in_record_q.check <= record_check(bmb_pkg::rec_body_t'(res_i));
-      in_record_q.body  <= res_i;
+      in_record_q.check <= record_check(bmb_pkg::rec_body_t'(res_i.body));
+      in_record_q.body  <= res_i.body;
     end
   end
 
@@ -446,6 +461,22 @@ module bmb_result
   assign m_axi_bready_o        = bready_q;
 
   assign stat_o.wptr           = wptr;
+
+  // Not built yet: last-good table, sweep, age check and ring watchdog
+  assign lg_req_ready_o = 1'b0;
+  assign lg_rsp_valid_o = 1'b0;
+  assign lg_rsp_o = '0;
+  assign lg_inject_done_o = 1'b0;
+  assign evt_table_error_o = 1'b0;
+  assign evt_table_corrected_o = 1'b0;
+  assign stat_o.dropped_age = '0;
+  assign stat_o.error_addr = '0;
+  assign stat_o.error_cause = '0;
+  assign stat_o.table_updates = '0;
+  assign stat_o.table_corrected = '0;
+  assign stat_o.table_uncorrectable = '0;
+  assign stat_o.sweeps = '0;
+  assign stat_o.sweep_marked = '0;
   assign stat_o.sent           = sent_q;
   assign stat_o.dropped_full   = dropped_full_q;
   assign stat_o.dropped_fifo   = dropped_fifo_q;

@@ -41,11 +41,17 @@ module bmb_seq
     output frame_info_t fine_frame_o,
     output logic fine_deadline_o,
     input logic fine_busy_i,
+    input logic peak_progress_i,
+    input logic fine_progress_i,
+    output logic peak_watchdog_o,
+    output logic fine_watchdog_o,
     output logic [TsBits-1:0] timestamp_o,
+    output logic ts_sweep_o,
     output seq_stat_t stat_o,
     output logic evt_deadline_o,
     output logic evt_marker_timeout_o,
-    output logic evt_frame_abort_o
+    output logic evt_frame_abort_o,
+    output logic evt_watchdog_o
 );
 
   localparam logic HalfCoarse = 1'b0;
@@ -371,7 +377,7 @@ module bmb_seq
         end_tail_q  <= !ctrl_i.enable;
         end_index_q <= index;
         end_lost_q  <= shot_i.lost;
-        end_frame_q <= '{frame: frame_q, timestamp: frame_ts_q, degraded: degraded_q};
+        end_frame_q <= '{frame: frame_q, timestamp: frame_ts_q, degraded: degraded_q, default: '0};
       end
     end
   end
@@ -474,7 +480,8 @@ module bmb_seq
         job_frame_q <= '{
             frame: end_frame_q.frame,
             timestamp: end_frame_q.timestamp,
-            degraded: end_degraded
+            degraded: end_degraded,
+            default: '0
         };
       end else if (job_set[HalfCoarse] && !job_set_clear[HalfCoarse]) begin
         fine_first_q <= fine_pending;
@@ -751,6 +758,12 @@ module bmb_seq
   assign evt_deadline_o = evt_deadline_q;
   assign evt_marker_timeout_o = abort_q && timeout_q;
   assign evt_frame_abort_o = abort_q && !timeout_q;
+
+  // Not built yet: watchdogs and the wrap sweep
+  assign peak_watchdog_o = 1'b0;
+  assign fine_watchdog_o = 1'b0;
+  assign evt_watchdog_o = 1'b0;
+  assign ts_sweep_o = 1'b0;
 
   always_comb begin
     stat_o = '0;

@@ -16,6 +16,9 @@ module bmb_tcspc
   parameter type ctx_t = bmb_pkg::ctx_t,
   parameter type win_entry_t = bmb_pkg::win_entry_t,
   parameter type rec_body_t = bmb_pkg::rec_body_t,
+  parameter type res_t = bmb_pkg::res_t,
+  parameter type lg_req_t = bmb_pkg::lg_req_t,
+  parameter type lg_rsp_t = bmb_pkg::lg_rsp_t,
   parameter type maint_req_t = bmb_pkg::maint_req_t,
   parameter type maint_rsp_t = bmb_pkg::maint_rsp_t
 ) (
@@ -87,6 +90,7 @@ module bmb_tcspc
   result_stat_t  result_stat;
   logic [IrqSources-1:0] irq_event;
   logic [TsBits-1:0] timestamp;
+  logic              ts_sweep;
 
   // Ingress and sequencer
   logic       shot_valid;
@@ -122,6 +126,8 @@ module bmb_tcspc
   logic [TagBits-1:0]  peak_tag;
   logic                peak_deadline;
   logic                peak_busy;
+  logic                peak_watchdog;
+  logic                peak_progress;
   logic                ctx_valid;
   ctx_t                ctx;
 
@@ -130,10 +136,12 @@ module bmb_tcspc
   frame_info_t            fine_frame;
   logic                   fine_deadline;
   logic                   fine_busy;
+  logic                   fine_watchdog;
+  logic                   fine_progress;
   logic [PixelBits-1:0]   fine_win_pixel;
   win_entry_t             fine_win;
   logic                   res_valid;
-  rec_body_t              res;
+  res_t                   res;
   logic                   res_ready;
 
   // Register windows onto the ingress tables
@@ -141,6 +149,17 @@ module bmb_tcspc
   win_entry_t           reg_win;
   logic [PixelBits-1:0] loss_rd_pixel;
   logic [LossBits-1:0]  loss_rd_count;
+  logic [PixelBits-1:0] ctx_rd_pixel;
+  ctx_t                 ctx_rd;
+
+  // Last-good table port of the register unit
+  logic       lg_req_valid;
+  lg_req_t    lg_req;
+  logic       lg_req_ready;
+  logic       lg_rsp_valid;
+  lg_rsp_t    lg_rsp;
+  lg_inject_t lg_inject;
+  logic       lg_inject_done;
 
   // Accumulator maintenance, injection and ECC events
   logic       maint_valid;
@@ -165,6 +184,9 @@ module bmb_tcspc
   logic evt_ring_overflow;
   logic evt_result_overflow;
   logic evt_ring_error;
+  logic evt_watchdog;
+  logic evt_table_error;
+  logic evt_table_corrected;
 
   always_comb begin
     irq_event = '0;
@@ -178,7 +200,9 @@ module bmb_tcspc
     irq_event[SrcSeqGap] = evt_seq_gap;
     irq_event[SrcFrameAbort] = evt_frame_abort;
     irq_event[SrcEccUncorrectable] = ecc_valid && (ecc.kind inside {EccDouble, EccAddress});
-    irq_event[SrcEccCorrected] = ecc_valid && (ecc.kind == EccCorrected);
+    irq_event[SrcEccCorrected] = (ecc_valid && (ecc.kind == EccCorrected)) || evt_table_corrected;
+    irq_event[SrcTableError] = evt_table_error;
+    irq_event[SrcWatchdog] = evt_watchdog;
     irq_event[SrcDeadline] = evt_deadline;
     irq_event[SrcMarkerTimeout] = evt_marker_timeout;
   end
@@ -277,7 +301,9 @@ module bmb_tcspc
     .start_i     (peak_start),
     .tag_i       (peak_tag),
     .deadline_i  (peak_deadline),
+    .watchdog_i  (peak_watchdog),
     .busy_o      (peak_busy),
+    .progress_o  (peak_progress),
     .scan_valid_i(scan_valid && !scan.half),
     .scan_i      (scan),
     .scan_ready_o(peak_scan_ready),
@@ -290,7 +316,8 @@ module bmb_tcspc
     .scan_word_t(scan_word_t),
     .ctx_t      (ctx_t),
     .win_entry_t(win_entry_t),
-    .rec_body_t (rec_body_t)
+    .rec_body_t (rec_body_t),
+    .res_t      (res_t)
   ) u_fine (
     .clk_i       (clk_i),
     .rst_ni      (rst_n),
@@ -302,7 +329,13 @@ module bmb_tcspc
     .start_i     (fine_start),
     .frame_i     (fine_frame),
     .deadline_i  (fine_deadline),
+    .watchdog_i  (fine_watchdog),
     .busy_o      (fine_busy),
+    .progress_o  (fine_progress),
+    .timestamp_i (timestamp),
+    .ts_sweep_i  (ts_sweep),
+    .ctx_rd_pixel_i(ctx_rd_pixel),
+    .ctx_rd_o    (ctx_rd),
     .scan_valid_i(scan_valid && scan.half),
     .scan_i      (scan),
     .scan_ready_o(fine_scan_ready),
@@ -338,21 +371,31 @@ module bmb_tcspc
     .fine_frame_o       (fine_frame),
     .fine_deadline_o    (fine_deadline),
     .fine_busy_i        (fine_busy),
+    .peak_progress_i    (peak_progress),
+    .fine_progress_i    (fine_progress),
+    .peak_watchdog_o    (peak_watchdog),
+    .fine_watchdog_o    (fine_watchdog),
     .timestamp_o        (timestamp),
+    .ts_sweep_o         (ts_sweep),
     .stat_o             (seq_stat),
     .evt_deadline_o     (evt_deadline),
     .evt_marker_timeout_o(evt_marker_timeout),
-    .evt_frame_abort_o  (evt_frame_abort)
+    .evt_frame_abort_o  (evt_frame_abort),
+    .evt_watchdog_o     (evt_watchdog)
   );
 
   bmb_result #(
     .Cfg       (Cfg),
-    .rec_body_t(rec_body_t)
+    .rec_body_t(rec_body_t),
+    .res_t     (res_t),
+    .lg_req_t  (lg_req_t),
+    .lg_rsp_t  (lg_rsp_t)
   ) u_result (
     .clk_i                (clk_i),
     .rst_ni               (rst_n),
     .ctrl_i               (ctrl),
     .timestamp_i          (timestamp),
+    .ts_sweep_i           (ts_sweep),
     .res_valid_i          (res_valid),
     .res_i                (res),
     .res_ready_o          (res_ready),
@@ -380,14 +423,26 @@ module bmb_tcspc
     .evt_threshold_o      (evt_ring_threshold),
     .evt_ring_overflow_o  (evt_ring_overflow),
     .evt_result_overflow_o(evt_result_overflow),
-    .evt_ring_error_o     (evt_ring_error)
+    .evt_ring_error_o     (evt_ring_error),
+    .lg_req_valid_i       (lg_req_valid),
+    .lg_req_i             (lg_req),
+    .lg_req_ready_o       (lg_req_ready),
+    .lg_rsp_valid_o       (lg_rsp_valid),
+    .lg_rsp_o             (lg_rsp),
+    .lg_inject_i          (lg_inject),
+    .lg_inject_done_o     (lg_inject_done),
+    .evt_table_error_o    (evt_table_error),
+    .evt_table_corrected_o(evt_table_corrected)
   );
 
   bmb_regs #(
     .Cfg        (Cfg),
     .win_entry_t(win_entry_t),
     .maint_req_t(maint_req_t),
-    .maint_rsp_t(maint_rsp_t)
+    .maint_rsp_t(maint_rsp_t),
+    .ctx_t      (ctx_t),
+    .lg_req_t   (lg_req_t),
+    .lg_rsp_t   (lg_rsp_t)
   ) u_regs (
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
@@ -419,6 +474,15 @@ module bmb_tcspc
     .inject_done_i    (inject_done),
     .ecc_valid_i      (ecc_valid),
     .ecc_i            (ecc),
+    .ctx_rd_pixel_o   (ctx_rd_pixel),
+    .ctx_rd_i         (ctx_rd),
+    .lg_req_valid_o   (lg_req_valid),
+    .lg_req_o         (lg_req),
+    .lg_req_ready_i   (lg_req_ready),
+    .lg_rsp_valid_i   (lg_rsp_valid),
+    .lg_rsp_i         (lg_rsp),
+    .lg_inject_o      (lg_inject),
+    .lg_inject_done_i (lg_inject_done),
     .irq_event_i      (irq_event),
     .irq_o            (irq_o)
   );

@@ -71,7 +71,7 @@ module bmb_tb_top;
     .ctx_valid (ctx_valid),
     .ctx       (ctx),
     .res_valid (res_valid),
-    .res       (res),
+    .res       (res.body),
     .res_ready (res_ready)
   );
 

@@ -34,7 +34,9 @@ module tb_fine;
   scan_word_t                  scan;
   logic                        scan_ready;
   logic                        res_valid;
+  res_t                        res_word;
   rec_body_t                   res;
+  ctx_t                        ctx_rd;
   logic                        res_ready;
 
   bmb_fine #(
@@ -50,14 +52,22 @@ module tb_fine;
       .start_i     (start),
       .frame_i     (frame_info),
       .deadline_i  (deadline),
+      .watchdog_i  (1'b0),
       .busy_o      (busy),
+      .progress_o  (),
+      .timestamp_i ('0),
+      .ts_sweep_i  (1'b0),
+      .ctx_rd_pixel_i('0),
+      .ctx_rd_o    (ctx_rd),
       .scan_valid_i(scan_valid),
       .scan_i      (scan),
       .scan_ready_o(scan_ready),
       .res_valid_o (res_valid),
-      .res_o       (res),
+      .res_o       (res_word),
       .res_ready_i (res_ready)
   );
+
+  assign res = res_word.body;
 
   // Frame contents from the case file
   int         header   [HeaderFields];
