@@ -23,6 +23,10 @@ bmb_fine_mul.sv
 bmb_fine_engine.sv
 bmb_fine.sv
 bmb_seq.sv
+bmb_result_queue.sv
+bmb_result_sweep.sv
+bmb_result_table.sv
+bmb_result_ring.sv
 bmb_result.sv
 bmb_irq_queue.sv
 bmb_regs_maint.sv

@@ -1,0 +1,136 @@
+// Record queue of the result store. A flop FIFO like bmb_fifo, but every entry carries a stale
+// mark beside the record. A mark pulse from the wrap sweep marks, in one cycle, every waiting
+// entry whose timestamp (the field at TsLsb) is StaleTicks or more older than the sweep's
+// timestamp. The head leaves with its mark, including a mark set in the cycle it leaves.
+module bmb_result_queue
+  import bmb_pkg::*;
+#(
+    parameter type T = logic,
+    parameter int unsigned Depth = 4,
+    parameter int unsigned TsLsb = 0,
+    localparam int unsigned CountBits = $clog2(Depth + 1)
+) (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic                 in_valid_i,
+    output logic                 in_ready_o,
+    input  T                     in_data_i,
+    input  logic                 in_stale_i,
+    output logic                 out_valid_o,
+    input  logic                 out_ready_i,
+    output T                     out_data_o,
+    output logic                 out_stale_o,
+    input  logic                 mark_i,
+    input  logic [   TsBits-1:0] mark_ts_i,
+    output logic [CountBits-1:0] marked_o,
+    output logic [CountBits-1:0] count_o
+);
+
+  localparam int unsigned PtrBits = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam logic [PtrBits-1:0] LastPtr = PtrBits'(Depth - 1);
+  localparam logic [CountBits-1:0] Full = CountBits'(Depth);
+
+  if (Depth < 1 || TsLsb + TsBits > $bits(T)) begin : g_bad_params
+    $error("bmb_result_queue: Depth %0d or TsLsb %0d out of range", Depth, TsLsb);
+  end
+
+  T                     mem_q      [Depth];
+  logic [  Depth-1:0]   occupied_q;
+  logic [  Depth-1:0]   stale_q;
+  logic [  Depth-1:0]   old_entry;
+  logic [  Depth-1:0]   newly;
+  logic [PtrBits-1:0]   rd_ptr_q;
+  logic [PtrBits-1:0]   wr_ptr_q;
+  logic [CountBits-1:0] count_q;
+  logic [CountBits-1:0] marked;
+  logic                 push;
+  logic                 pop;
+  logic                 full;
+
+  function automatic logic is_old(logic [TsBits-1:0] stamp, logic [TsBits-1:0] now);
+    logic [TsBits-1:0] age;
+    age = now - stamp;
+    return age >= TsBits'(StaleTicks);
+  endfunction
+
+  assign full        = count_q == Full;
+  assign out_valid_o = count_q != '0;
+  assign in_ready_o  = !full || out_ready_i;
+  assign push        = in_valid_i && in_ready_o;
+  assign pop         = out_valid_o && out_ready_i;
+  assign out_data_o  = mem_q[rd_ptr_q];
+  assign out_stale_o = stale_q[rd_ptr_q] || (mark_i && old_entry[rd_ptr_q]);
+  assign count_o     = count_q;
+
+  // Sweep marks
+  for (genvar i = 0; i < Depth; i++) begin : g_mark
+    assign old_entry[i] = is_old(mem_q[i][TsLsb+:TsBits], mark_ts_i);
+    assign newly[i]     = mark_i && occupied_q[i] && !stale_q[i] && old_entry[i];
+  end
+
+  always_comb begin
+    marked = '0;
+    for (int i = 0; i < Depth; i++) begin
+      marked = marked + CountBits'(newly[i]);
+    end
+  end
+
+  // Pointers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_ptr_q   <= '0;
+      wr_ptr_q   <= '0;
+      count_q    <= '0;
+      occupied_q <= '0;
+      stale_q    <= '0;
+      marked_o   <= '0;
+    end else begin
+      if (push) begin
+        wr_ptr_q <= (wr_ptr_q == LastPtr) ? '0 : wr_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        rd_ptr_q <= (rd_ptr_q == LastPtr) ? '0 : rd_ptr_q + 1'b1;
+      end
+      if (push && !pop) begin
+        count_q <= count_q + 1'b1;
+      end else if (pop && !push) begin
+        count_q <= count_q - 1'b1;
+      end
+
+      // A pop and a push in one cycle may hit the same entry when the queue is full
+      stale_q <= stale_q | newly;
+      if (pop) begin
+        occupied_q[rd_ptr_q] <= 1'b0;
+      end
+      if (push) begin
+        occupied_q[wr_ptr_q] <= 1'b1;
+        stale_q[wr_ptr_q]    <= in_stale_i;
+      end
+
+      marked_o <= marked;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      mem_q[wr_ptr_q] <= in_data_i;
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push && full |-> pop);
+  a_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> count_q != '0);
+  a_out_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o));
+  a_mark_stays :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && out_stale_o && !out_ready_i |=> out_stale_o);
+  a_count_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(occupied_q) == 32'(count_q));
+`endif
+
+endmodule

@@ -1,0 +1,618 @@
+// Ring writer. The record at the head of the record queue is committed into the open burst, or
+// dropped for its age, a stale mark, a full ring or a stopped ring. A slot is given out only at
+// commit, and a burst is opened only when its AW can go out at once when it closes, so its AW
+// is offered at most 32 cycles after its first commit. Bursts of one aligned 16-slot group go
+// out as AXI4 INCR bursts with up to four outstanding, the write pointer moves on OKAY, and an
+// error response or a response watchdog halts the ring.
+module bmb_result_ring
+  import bmb_pkg::*;
+#(
+    parameter bmb_cfg_t Cfg = CfgDefault,
+    parameter type ring_record_t = bmb_pkg::record_t
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    // Only the ring fields, the ages and the watchdog are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ctrl_t                        ctrl_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     [       TsBits-1:0] timestamp_i,
+    input  logic                         mark_i,
+    input  logic     [       TsBits-1:0] mark_ts_i,
+    output logic                         marked_o,
+
+    // Record queue head
+    input  logic                         rec_valid_i,
+    input  ring_record_t                 rec_i,
+    input  logic                         rec_stale_i,
+    output logic                         rec_ready_o,
+
+    // AXI4 write master
+    output logic     [  AxiAddrBits-1:0] m_axi_awaddr_o,
+    output logic     [              7:0] m_axi_awlen_o,
+    output logic                         m_axi_awvalid_o,
+    input  logic                         m_axi_awready_i,
+    output logic     [  AxiDataBits-1:0] m_axi_wdata_o,
+    output logic                         m_axi_wlast_o,
+    output logic                         m_axi_wvalid_o,
+    input  logic                         m_axi_wready_i,
+    input  logic     [    AxiIdBits-1:0] m_axi_bid_i,
+    input  logic     [              1:0] m_axi_bresp_i,
+    input  logic                         m_axi_bvalid_i,
+    output logic                         m_axi_bready_o,
+
+    // Status and events
+    output logic     [  RingPtrBits-1:0] wptr_o,
+    output logic     [             31:0] sent_o,
+    output logic     [             31:0] dropped_full_o,
+    output logic     [             31:0] dropped_age_o,
+    output logic                         halted_o,
+    output logic     [  AxiAddrBits-1:0] error_addr_o,
+    output logic     [              1:0] error_cause_o,
+    output logic                         evt_threshold_o,
+    output logic                         evt_ring_overflow_o,
+    output logic                         evt_ring_error_o
+);
+
+  localparam int unsigned StageDepth = BurstBeats;
+  localparam int unsigned StageBits = $clog2(StageDepth);
+  localparam int unsigned StageCountBits = StageBits + 1;
+  localparam int unsigned MaxOutstanding = 4;
+  localparam int unsigned OutBits = $clog2(MaxOutstanding);
+  localparam int unsigned DescDepth = 32;
+  localparam int unsigned DescBits = $clog2(DescDepth);
+  localparam int unsigned RecordBytesLog2 = 4;
+  localparam int unsigned LastPixel = Cfg.Pixels - 1;
+  localparam int unsigned PageBytesLog2 = 12;
+  localparam int unsigned CycleBits = 25;
+  localparam int unsigned AwDelayMax = 32;
+
+  // The open burst closes when its first record has waited OpenCycles, and its AW follows two
+  // cycles later
+  localparam int unsigned OpenCycles = AwDelayMax - 3;
+  localparam int unsigned OpenBits = $clog2(OpenCycles + 1);
+
+  localparam logic [1:0] AxiRespOkay = 2'b00;
+  localparam logic [1:0] CauseTimeout = 2'd1;
+
+  typedef logic [StageBits-1:0] beat_idx_t;
+  typedef logic [DescBits-1:0] desc_idx_t;
+  typedef logic [RingPtrBits-1:0] ring_ptr_t;
+
+  // Candidate at the commit point
+  logic                                          cand_valid_q;
+  ring_record_t                                  cand_q;
+  logic                                          cand_stale_q;
+  logic               [      MaxAgeBits-1:0]     cand_max_q;
+  logic                                          cand_load;
+  logic                                          cand_leave;
+  logic               [          TsBits-1:0]     cand_age;
+  logic               [          TsBits-1:0]     cand_sweep_age;
+  logic                                          cand_marked;
+  logic                                          cand_stale;
+  logic                                          cand_too_old;
+
+  // Ring state
+  logic                                          enable_q;
+  logic                                          armed_q;
+  logic                                          rearm_q;
+  logic                                          halted_q;
+  logic               [     AxiAddrBits-1:0]     base_q;
+  ring_ptr_t                                     mask_q;
+  logic                                          full_q;
+  logic                                          enable_rise;
+  logic                                          active;
+  logic                                          writer_idle;
+  logic                                          arm_now;
+  logic                                          hold;
+
+  // Commit and the open burst
+  ring_ptr_t                                     alloc_q;
+  logic               [  StageCountBits-1:0]     open_len_q;
+  logic               [  StageCountBits-1:0]     open_len_after;
+  logic               [        OpenBits-1:0]     open_age_q;
+  logic               [  StageCountBits-1:0]     stage_count_q;
+  ring_record_t                                  stage_q              [StageDepth];
+  logic                                          can_take;
+  logic                                          commit;
+  logic                                          new_burst_ok;
+  logic                                          drop_stopped;
+  logic                                          drop_age;
+  logic                                          drop_full;
+  logic                                          group_end;
+  logic                                          last_pixel;
+  logic                                          open_expired;
+  logic                                          close;
+  ring_ptr_t                                     used;
+  logic                                          full_now;
+  logic                                          full_after_commit;
+
+  // Burst descriptors, each the burst's AWLEN, and their pointers
+  beat_idx_t                                     desc_q               [ DescDepth];
+  desc_idx_t                                     close_ptr_q;
+  desc_idx_t                                     aw_ptr_q;
+  desc_idx_t                                     aw_done_ptr_q;
+  desc_idx_t                                     w_ptr_q;
+  desc_idx_t                                     wl_done_ptr_q;
+  desc_idx_t                                     b_ptr_q;
+  desc_idx_t                                     outstanding;
+  desc_idx_t                                     w_ahead;
+  logic               [     AxiAddrBits-1:0]     burst_addr_q         [MaxOutstanding];
+  logic               [       CycleBits-1:0]     wlast_cycle_q        [MaxOutstanding];
+
+  // AXI channel state
+  logic                                          awvalid_q;
+  logic               [     AxiAddrBits-1:0]     awaddr_q;
+  beat_idx_t                                     awlen_q;
+  ring_ptr_t                                     aw_slot_q;
+  logic                                          aw_load;
+  logic                                          wvalid_q;
+  logic                                          wlast_q;
+  ring_record_t                                  wdata_q;
+  beat_idx_t                                     w_index_q;
+  beat_idx_t                                     w_beat_q;
+  logic                                          w_load;
+  logic                                          w_burst_end;
+  logic                                          wlast_fire;
+  logic                                          bready_q;
+  logic                                          b_fire;
+  logic                                          b_late;
+  logic                                          b_tracked;
+  logic                                          b_okay;
+  logic                                          b_counted;
+  logic               [       StageBits:0]       b_len;
+
+  // Response watchdog
+  logic               [       CycleBits-1:0]     cycle_q;
+  logic               [       CycleBits-1:0]     waited;
+  logic                                          b_pending;
+  logic                                          timeout;
+  logic               [      DescBits+1:0]       owed_q;
+
+  // Pointers, counters and events
+  ring_ptr_t                                     wptr_q;
+  ring_ptr_t                                     wptr;
+  logic               [              31:0]       sent_q;
+  logic               [              31:0]       dropped_full_q;
+  logic               [              31:0]       dropped_age_q;
+  logic               [     AxiAddrBits-1:0]     error_addr_q;
+  logic               [               1:0]       error_cause_q;
+  ring_ptr_t                                     unread_q;
+  logic                                          level_hit;
+  logic                                          level_hit_q;
+  logic                                          evt_threshold_q;
+  logic                                          evt_ring_overflow_q;
+  logic                                          evt_ring_error_q;
+  logic                                          marked_q;
+
+  // Candidate: the maximum age is looked up the cycle it loads and every cycle it waits
+  assign cand_load = rec_valid_i && (!cand_valid_q || cand_leave);
+  assign rec_ready_o = cand_load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid_q <= 1'b0;
+      cand_stale_q <= 1'b0;
+      cand_max_q   <= '0;
+      marked_q     <= 1'b0;
+    end else begin
+      if (cand_load) begin
+        cand_valid_q <= 1'b1;
+        cand_stale_q <= rec_stale_i;
+        cand_max_q   <= ctrl_i.max_age[rec_i.body.pixel];
+      end else begin
+        if (cand_leave) begin
+          cand_valid_q <= 1'b0;
+        end
+        cand_stale_q <= cand_stale;
+        cand_max_q   <= ctrl_i.max_age[cand_q.body.pixel];
+      end
+      marked_q <= cand_marked;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cand_load) begin
+      cand_q <= rec_i;
+    end
+  end
+
+  assign cand_age = timestamp_i - cand_q.body.timestamp;
+  assign cand_sweep_age = mark_ts_i - cand_q.body.timestamp;
+  assign cand_marked = mark_i && cand_valid_q && !cand_stale_q
+      && (cand_sweep_age >= TsBits'(StaleTicks));
+  assign cand_stale = cand_stale_q || cand_marked;
+  assign cand_too_old = cand_age > TsBits'(cand_max_q);
+  assign marked_o = marked_q;
+
+  // Arming
+  assign enable_rise = ctrl_i.ring_enable && !enable_q;
+  assign active = armed_q && !halted_q && ctrl_i.ring_enable;
+  assign writer_idle = (open_len_q == '0) && (close_ptr_q == b_ptr_q) && !awvalid_q
+      && (wl_done_ptr_q == close_ptr_q) && !wvalid_q;
+  assign arm_now = rearm_q && ctrl_i.ring_enable && writer_idle;
+
+  // Commit decision. A burst is opened only when no AW waits and a response slot is free, so
+  // that its AW can be offered as soon as it closes.
+  assign hold = rearm_q || enable_rise;
+  assign can_take = cand_valid_q && !hold;
+  assign new_burst_ok = (desc_idx_t'(close_ptr_q - b_ptr_q) < desc_idx_t'(MaxOutstanding))
+      && (aw_ptr_q == close_ptr_q) && (!awvalid_q || m_axi_awready_i);
+  assign drop_stopped = can_take && !active;
+  assign drop_age = can_take && active && (cand_stale || cand_too_old);
+  assign drop_full = can_take && active && !drop_age && full_q;
+  assign commit = can_take && active && !drop_age && !full_q
+      && (stage_count_q != StageCountBits'(StageDepth))
+      && ((open_len_q != '0) || new_burst_ok);
+  assign cand_leave = drop_stopped || drop_age || drop_full || commit;
+
+  // Ring full check, registered. The pointer distance after this cycle's commit is taken from
+  // the current one, so full_q is exact for alloc and one cycle late for rptr.
+  assign used = alloc_q - ctrl_i.ring_rptr;
+  assign full_now = |(used & ~mask_q);
+  assign full_after_commit = full_now || (&(used | ~mask_q));
+
+  // Burst closing
+  assign group_end = alloc_q[StageBits-1:0] == '1;
+  assign last_pixel = cand_q.body.pixel == PixelBits'(LastPixel);
+  assign open_len_after = open_len_q + StageCountBits'(commit);
+  assign open_expired = (open_len_q != '0) && (open_age_q == OpenBits'(OpenCycles));
+  assign close = (open_len_after != '0)
+      && ((commit && (group_end || last_pixel)) || open_expired || !active);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+      armed_q  <= 1'b0;
+      rearm_q  <= 1'b0;
+      halted_q <= 1'b0;
+      base_q   <= '0;
+      mask_q   <= '0;
+      full_q   <= 1'b0;
+    end else begin
+      enable_q <= ctrl_i.ring_enable;
+      full_q   <= commit ? full_after_commit : full_now;
+
+      if (!ctrl_i.ring_enable) begin
+        armed_q <= 1'b0;
+        rearm_q <= 1'b0;
+      end else if (enable_rise) begin
+        armed_q  <= 1'b0;
+        rearm_q  <= 1'b1;
+        halted_q <= 1'b0;
+      end else if (arm_now) begin
+        armed_q <= 1'b1;
+        rearm_q <= 1'b0;
+        base_q  <= ctrl_i.ring_base;
+        mask_q  <= ring_ptr_t'({RingPtrBits{1'b1}} >> (RingPtrBits - 32'(ctrl_i.ring_log2size)));
+        full_q  <= 1'b0;
+      end
+
+      if ((b_tracked && !b_okay && b_counted) || (timeout && b_counted)) begin
+        halted_q <= 1'b1;
+      end
+    end
+  end
+
+  // Commit and staging
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q       <= '0;
+      open_len_q    <= '0;
+      open_age_q    <= '0;
+      stage_count_q <= '0;
+      close_ptr_q   <= '0;
+    end else begin
+      if (arm_now) begin
+        alloc_q <= '0;
+      end else if (commit) begin
+        alloc_q <= alloc_q + 1'b1;
+      end
+
+      open_len_q    <= close ? '0 : open_len_after;
+      open_age_q    <= (close || (open_len_q == '0)) ? '0 : open_age_q + 1'b1;
+
+      stage_count_q <= stage_count_q + StageCountBits'(commit) - StageCountBits'(w_load);
+
+      if (close) begin
+        close_ptr_q <= close_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit) begin
+      stage_q[alloc_q[StageBits-1:0]] <= cand_q;
+    end
+    if (close) begin
+      desc_q[close_ptr_q] <= beat_idx_t'(open_len_after - 1'b1);
+    end
+  end
+
+  // AW channel
+  assign outstanding = aw_ptr_q - b_ptr_q;
+  assign aw_load = (aw_ptr_q != close_ptr_q) && (outstanding < DescBits'(MaxOutstanding))
+      && (!awvalid_q || m_axi_awready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awvalid_q     <= 1'b0;
+      awaddr_q      <= '0;
+      awlen_q       <= '0;
+      aw_slot_q     <= '0;
+      aw_ptr_q      <= '0;
+      aw_done_ptr_q <= '0;
+    end else begin
+      if (aw_load) begin
+        awvalid_q <= 1'b1;
+        awaddr_q  <= base_q | (AxiAddrBits'(aw_slot_q & mask_q) << RecordBytesLog2);
+        awlen_q   <= desc_q[aw_ptr_q];
+        aw_slot_q <= aw_slot_q + RingPtrBits'(desc_q[aw_ptr_q]) + 1'b1;
+        aw_ptr_q  <= aw_ptr_q + 1'b1;
+      end else if (m_axi_awready_i) begin
+        awvalid_q <= 1'b0;
+      end
+
+      if (arm_now) begin
+        aw_slot_q <= '0;
+      end
+
+      if (m_axi_awvalid_o && m_axi_awready_i) begin
+        aw_done_ptr_q <= aw_done_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_load) begin
+      burst_addr_q[aw_ptr_q[OutBits-1:0]] <= base_q
+          | (AxiAddrBits'(aw_slot_q & mask_q) << RecordBytesLog2);
+    end
+  end
+
+  // W channel, bursts in AW order
+  assign w_load = (w_ptr_q != aw_done_ptr_q) && (!wvalid_q || m_axi_wready_i);
+  assign w_burst_end = w_beat_q == desc_q[w_ptr_q];
+  assign wlast_fire = wvalid_q && m_axi_wready_i && wlast_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wvalid_q      <= 1'b0;
+      wlast_q       <= 1'b0;
+      wdata_q       <= '0;
+      w_index_q     <= '0;
+      w_beat_q      <= '0;
+      w_ptr_q       <= '0;
+      wl_done_ptr_q <= '0;
+    end else begin
+      if (w_load) begin
+        wvalid_q  <= 1'b1;
+        wlast_q   <= w_burst_end;
+        wdata_q   <= stage_q[w_index_q];
+        w_index_q <= w_index_q + 1'b1;
+        w_beat_q  <= w_burst_end ? '0 : w_beat_q + 1'b1;
+        if (w_burst_end) begin
+          w_ptr_q <= w_ptr_q + 1'b1;
+        end
+      end else if (m_axi_wready_i) begin
+        wvalid_q <= 1'b0;
+      end
+
+      if (wlast_fire) begin
+        wl_done_ptr_q <= wl_done_ptr_q + 1'b1;
+      end
+
+      if (arm_now) begin
+        w_index_q <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wlast_fire) begin
+      wlast_cycle_q[wl_done_ptr_q[OutBits-1:0]] <= cycle_q;
+    end
+  end
+
+  // Response watchdog. After a timeout b_ptr skips the bursts that have an AW out, and their
+  // late responses are counted off in owed_q. The W side of a skipped burst may still be behind
+  // b_ptr, so w_ahead is read as a signed distance.
+  assign w_ahead = wl_done_ptr_q - b_ptr_q;
+  assign b_pending = (w_ahead != '0) && !w_ahead[DescBits-1];
+  assign waited = cycle_q - wlast_cycle_q[b_ptr_q[OutBits-1:0]];
+  assign timeout = b_pending && (ctrl_i.watchdog_cycles != '0) && !b_tracked
+      && (waited >= CycleBits'(ctrl_i.watchdog_cycles));
+
+  // B channel. Responses of the previous ring that arrive during a re-arm, and every response
+  // after a halt, leave the write pointer alone. A late response of a skipped burst is taken
+  // and ignored.
+  assign b_fire = m_axi_bvalid_i && bready_q;
+  assign b_late = b_fire && (owed_q != '0);
+  assign b_tracked = b_fire && (owed_q == '0);
+  assign b_okay = m_axi_bresp_i == AxiRespOkay;
+  assign b_counted = !halted_q && !rearm_q && !enable_rise;
+  assign b_len = {1'b0, desc_q[b_ptr_q]} + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bready_q <= 1'b0;
+      b_ptr_q  <= '0;
+      owed_q   <= '0;
+      cycle_q  <= '0;
+      wptr_q   <= '0;
+      sent_q   <= '0;
+    end else begin
+      bready_q <= 1'b1;
+      cycle_q  <= cycle_q + 1'b1;
+
+      if (timeout) begin
+        b_ptr_q <= aw_ptr_q;
+        owed_q  <= owed_q + (DescBits + 2)'(outstanding);
+      end else if (b_tracked) begin
+        b_ptr_q <= b_ptr_q + 1'b1;
+        if (b_okay) begin
+          sent_q <= sent_q + 32'(b_len);
+        end
+      end else if (b_late) begin
+        owed_q <= owed_q - 1'b1;
+      end
+
+      if (enable_rise) begin
+        wptr_q <= '0;
+      end else if (b_tracked && b_okay && b_counted) begin
+        wptr_q <= wptr_q + RingPtrBits'(b_len);
+      end
+    end
+  end
+
+  // The enable edge shows a zero write pointer at once, so that a register read or the
+  // threshold in that cycle never sees the previous ring's pointer against the new read pointer.
+  assign wptr = enable_rise ? '0 : wptr_q;
+
+  // Counters, error log and events
+  assign level_hit = (ctrl_i.ring_level != '0) && (unread_q >= ctrl_i.ring_level);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropped_full_q      <= '0;
+      dropped_age_q       <= '0;
+      error_addr_q        <= '0;
+      error_cause_q       <= '0;
+      unread_q            <= '0;
+      level_hit_q         <= 1'b0;
+      evt_threshold_q     <= 1'b0;
+      evt_ring_overflow_q <= 1'b0;
+      evt_ring_error_q    <= 1'b0;
+    end else begin
+      if (drop_stopped || drop_full) begin
+        dropped_full_q <= dropped_full_q + 1'b1;
+      end
+      if (drop_age) begin
+        dropped_age_q <= dropped_age_q + 1'b1;
+      end
+
+      if (enable_rise) begin
+        error_addr_q  <= '0;
+        error_cause_q <= '0;
+      end else if (timeout && b_counted) begin
+        error_addr_q  <= burst_addr_q[b_ptr_q[OutBits-1:0]];
+        error_cause_q <= CauseTimeout;
+      end else if (b_tracked && !b_okay && b_counted) begin
+        error_addr_q  <= burst_addr_q[b_ptr_q[OutBits-1:0]];
+        error_cause_q <= m_axi_bresp_i;
+      end
+
+      unread_q            <= wptr - ctrl_i.ring_rptr;
+      level_hit_q         <= level_hit;
+      evt_threshold_q     <= level_hit && !level_hit_q;
+      evt_ring_overflow_q <= drop_full;
+      evt_ring_error_q    <= ((b_tracked && !b_okay) || timeout) && b_counted;
+    end
+  end
+
+  // Outputs
+  assign m_axi_awaddr_o      = awaddr_q;
+  assign m_axi_awlen_o       = 8'(awlen_q);
+  assign m_axi_awvalid_o     = awvalid_q;
+  assign m_axi_wdata_o       = AxiDataBits'(wdata_q);
+  assign m_axi_wlast_o       = wlast_q;
+  assign m_axi_wvalid_o      = wvalid_q;
+  assign m_axi_bready_o      = bready_q;
+
+  assign wptr_o              = wptr;
+  assign sent_o              = sent_q;
+  assign dropped_full_o      = dropped_full_q;
+  assign dropped_age_o       = dropped_age_q;
+  assign halted_o            = halted_q && !enable_rise;
+  assign error_addr_o        = error_addr_q;
+  assign error_cause_o       = error_cause_q;
+  assign evt_threshold_o     = evt_threshold_q;
+  assign evt_ring_overflow_o = evt_ring_overflow_q;
+  assign evt_ring_error_o    = evt_ring_error_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  localparam int unsigned PageBeats = 1 << (PageBytesLog2 - RecordBytesLog2);
+
+  logic [RingPtrBits-1:0] aw_offset;
+  logic [            5:0] first_wait_q;
+  logic                   first_open_q;
+
+  assign aw_offset = RingPtrBits'(m_axi_awaddr_o >> RecordBytesLog2) & mask_q;
+
+  // Cycles since the first commit of the burst whose AW is next
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_open_q <= 1'b0;
+      first_wait_q <= '0;
+    end else if (aw_load) begin
+      first_open_q <= 1'b0;
+    end else if (commit && (open_len_q == '0)) begin
+      first_open_q <= 1'b1;
+      first_wait_q <= 6'd1;
+    end else if (first_open_q) begin
+      first_wait_q <= first_wait_q + 1'b1;
+    end
+  end
+
+  initial begin
+    assert ($bits(ring_record_t) == AxiDataBits);
+  end
+
+  // Handshakes hold
+  a_aw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o && $stable(m_axi_awaddr_o)
+      && $stable(m_axi_awlen_o));
+  a_w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_wvalid_o && !m_axi_wready_i |=> m_axi_wvalid_o && $stable(m_axi_wdata_o)
+      && $stable(m_axi_wlast_o));
+
+  // AW at most 32 cycles after the burst's first commit
+  a_aw_delay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      first_open_q |-> 32'(first_wait_q) <= AwDelayMax);
+
+  // No burst crosses a 4 KB page or the ring's end
+  a_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_awvalid_o |-> 32'(m_axi_awaddr_o[PageBytesLog2-1:RecordBytesLog2])
+      + 32'(m_axi_awlen_o) < PageBeats);
+  a_ring_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_awvalid_o |-> 32'(aw_offset) + 32'(m_axi_awlen_o) <= 32'(mask_q));
+  a_base :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_awvalid_o |-> (m_axi_awaddr_o & ~(AxiAddrBits'(mask_q) << RecordBytesLog2)) == base_q);
+
+  // Responses only for bursts whose last beat was written, on ID 0
+  a_b_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_bvalid_i |-> m_axi_bid_i == '0);
+  a_b_issued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_tracked |-> b_pending);
+
+  // No slot for a dropped record, one outcome per record
+  a_one_outcome :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $onehot0({commit, drop_stopped, drop_age, drop_full}));
+  a_no_slot_for_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drop_age || drop_full || drop_stopped |=> $stable(alloc_q) || arm_now);
+  a_commit_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit |-> !cand_stale && cand_age <= TsBits'(cand_max_q));
+
+  // Bookkeeping bounds
+  a_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(outstanding) <= MaxOutstanding);
+  a_stage_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(stage_count_q) <= StageDepth);
+  a_open_len :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(open_len_q) <= StageDepth);
+  a_ring_size :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      armed_q |-> ctrl_i.ring_log2size inside {[4 : 20]});
+`endif
+
+endmodule
