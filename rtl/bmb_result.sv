@@ -46,15 +46,15 @@ module bmb_result
     output logic                             evt_ring_error_o,
 
     // Last-good table
-    input  logic                             lg_req_valid_i,
-    input  lg_req_t                          lg_req_i,
-    output logic                             lg_req_ready_o,
-    output logic                             lg_rsp_valid_o,
-    output lg_rsp_t                          lg_rsp_o,
-    input  lg_inject_t                       lg_inject_i,
-    output logic                             lg_inject_done_o,
-    output logic                             evt_table_error_o,
-    output logic                             evt_table_corrected_o
+    input  logic       lg_req_valid_i,
+    input  lg_req_t    lg_req_i,
+    output logic       lg_req_ready_o,
+    output logic       lg_rsp_valid_o,
+    output lg_rsp_t    lg_rsp_o,
+    input  lg_inject_t lg_inject_i,
+    output logic       lg_inject_done_o,
+    output logic       evt_table_error_o,
+    output logic       evt_table_corrected_o
 );
 
   localparam int unsigned RecordQueueDepth = 32;
@@ -76,53 +76,53 @@ module bmb_result
   } ring_record_t;
 
   typedef struct packed {
-    logic [PixelBits-1:0] pixel;
+    logic [PixelBits-1:0]   pixel;
     logic [PayloadBits-1:0] payload;
   } update_t;
 
   // Input stage with the check code
-  logic                                 in_valid_q;
-  ring_record_t                         in_record_q;
-  logic                                 in_stale_q;
-  logic                                 in_good_q;
-  logic                                 in_marked;
-  logic                                 in_stale;
-  logic         [         TsBits-1:0]   in_sweep_age;
-  logic                                 in_marked_q;
-  logic                                 res_fire;
+  logic                               in_valid_q;
+  ring_record_t                       in_record_q;
+  logic                               in_stale_q;
+  logic                               in_good_q;
+  logic                               in_marked;
+  logic                               in_stale;
+  logic         [         TsBits-1:0] in_sweep_age;
+  logic                               in_marked_q;
+  logic                               res_fire;
 
   // Queues
-  logic                                 rec_in_ready;
-  logic                                 rec_out_valid;
-  logic                                 rec_out_ready;
-  ring_record_t                         rec_out;
-  logic                                 rec_out_stale;
-  logic         [RecordCountBits-1:0]   rec_marked;
-  logic                                 fifo_drop;
-  update_t                              upd_in;
-  logic                                 upd_push;
-  logic                                 upd_in_ready;
-  logic                                 upd_out_valid;
-  logic                                 upd_out_ready;
-  update_t                              upd_out;
-  logic                                 upd_out_stale;
-  logic         [UpdateCountBits-1:0]   upd_count;
-  logic                                 upd_ready;
+  logic                               rec_in_ready;
+  logic                               rec_out_valid;
+  logic                               rec_out_ready;
+  ring_record_t                       rec_out;
+  logic                               rec_out_stale;
+  logic         [RecordCountBits-1:0] rec_marked;
+  logic                               fifo_drop;
+  update_t                            upd_in;
+  logic                               upd_push;
+  logic                               upd_in_ready;
+  logic                               upd_out_valid;
+  logic                               upd_out_ready;
+  update_t                            upd_out;
+  logic                               upd_out_stale;
+  logic         [UpdateCountBits-1:0] upd_count;
+  logic                               upd_ready;
 
   // Sweep
-  logic                                 sweep_busy;
-  logic                                 sweep_read;
-  logic         [      PixelBits-1:0]   sweep_pixel;
-  logic         [         TsBits-1:0]   sweep_ts;
-  logic                                 sweep_mark;
-  logic         [               31:0]   sweeps;
-  logic                                 table_mark;
-  logic                                 cand_marked;
-  logic         [               31:0]   sweep_marked_q;
+  logic                               sweep_busy;
+  logic                               sweep_read;
+  logic         [      PixelBits-1:0] sweep_pixel;
+  logic         [         TsBits-1:0] sweep_ts;
+  logic                               sweep_mark;
+  logic         [               31:0] sweeps;
+  logic                               table_mark;
+  logic                               cand_marked;
+  logic         [               31:0] sweep_marked_q;
 
   // Counters and events
-  logic         [               31:0]   dropped_fifo_q;
-  logic                                 evt_result_overflow_q;
+  logic         [               31:0] dropped_fifo_q;
+  logic                               evt_result_overflow_q;
 
   // The update queue reserves a place for the record in the input stage, so a record is
   // taken only when both would fit
@@ -340,7 +340,9 @@ module bmb_result
 
   a_res_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      res_valid_i && !res_ready_o |=> res_valid_i && $stable(res_i));
+      res_valid_i && !res_ready_o |=> res_valid_i && $stable(
+      res_i
+  ));
   a_update_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_push |-> upd_in_ready);
   a_marked_not_to_table :

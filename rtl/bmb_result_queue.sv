@@ -35,12 +35,12 @@ module bmb_result_queue
   end
 
   T                     mem_q      [Depth];
-  logic [  Depth-1:0]   occupied_q;
-  logic [  Depth-1:0]   stale_q;
-  logic [  Depth-1:0]   old_entry;
-  logic [  Depth-1:0]   newly;
-  logic [PtrBits-1:0]   rd_ptr_q;
-  logic [PtrBits-1:0]   wr_ptr_q;
+  logic [    Depth-1:0] occupied_q;
+  logic [    Depth-1:0] stale_q;
+  logic [    Depth-1:0] old_entry;
+  logic [    Depth-1:0] newly;
+  logic [  PtrBits-1:0] rd_ptr_q;
+  logic [  PtrBits-1:0] wr_ptr_q;
   logic [CountBits-1:0] count_q;
   logic [CountBits-1:0] marked;
   logic                 push;
@@ -125,7 +125,9 @@ module bmb_result_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> count_q != '0);
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o));
+      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_data_o
+  ));
   a_mark_stays :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && out_stale_o && !out_ready_i |=> out_stale_o);

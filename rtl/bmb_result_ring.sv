@@ -10,48 +10,48 @@ module bmb_result_ring
     parameter bmb_cfg_t Cfg = CfgDefault,
     parameter type ring_record_t = bmb_pkg::record_t
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic               clk_i,
+    input  logic               rst_ni,
     // Only the ring fields, the ages and the watchdog are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ctrl_t                        ctrl_i,
+    input  ctrl_t              ctrl_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic     [       TsBits-1:0] timestamp_i,
-    input  logic                         mark_i,
-    input  logic     [       TsBits-1:0] mark_ts_i,
-    output logic                         marked_o,
+    input  logic  [TsBits-1:0] timestamp_i,
+    input  logic               mark_i,
+    input  logic  [TsBits-1:0] mark_ts_i,
+    output logic               marked_o,
 
     // Record queue head
-    input  logic                         rec_valid_i,
-    input  ring_record_t                 rec_i,
-    input  logic                         rec_stale_i,
-    output logic                         rec_ready_o,
+    input  logic         rec_valid_i,
+    input  ring_record_t rec_i,
+    input  logic         rec_stale_i,
+    output logic         rec_ready_o,
 
     // AXI4 write master
-    output logic     [  AxiAddrBits-1:0] m_axi_awaddr_o,
-    output logic     [              7:0] m_axi_awlen_o,
-    output logic                         m_axi_awvalid_o,
-    input  logic                         m_axi_awready_i,
-    output logic     [  AxiDataBits-1:0] m_axi_wdata_o,
-    output logic                         m_axi_wlast_o,
-    output logic                         m_axi_wvalid_o,
-    input  logic                         m_axi_wready_i,
-    input  logic     [    AxiIdBits-1:0] m_axi_bid_i,
-    input  logic     [              1:0] m_axi_bresp_i,
-    input  logic                         m_axi_bvalid_i,
-    output logic                         m_axi_bready_o,
+    output logic [AxiAddrBits-1:0] m_axi_awaddr_o,
+    output logic [            7:0] m_axi_awlen_o,
+    output logic                   m_axi_awvalid_o,
+    input  logic                   m_axi_awready_i,
+    output logic [AxiDataBits-1:0] m_axi_wdata_o,
+    output logic                   m_axi_wlast_o,
+    output logic                   m_axi_wvalid_o,
+    input  logic                   m_axi_wready_i,
+    input  logic [  AxiIdBits-1:0] m_axi_bid_i,
+    input  logic [            1:0] m_axi_bresp_i,
+    input  logic                   m_axi_bvalid_i,
+    output logic                   m_axi_bready_o,
 
     // Status and events
-    output logic     [  RingPtrBits-1:0] wptr_o,
-    output logic     [             31:0] sent_o,
-    output logic     [             31:0] dropped_full_o,
-    output logic     [             31:0] dropped_age_o,
-    output logic                         halted_o,
-    output logic     [  AxiAddrBits-1:0] error_addr_o,
-    output logic     [              1:0] error_cause_o,
-    output logic                         evt_threshold_o,
-    output logic                         evt_ring_overflow_o,
-    output logic                         evt_ring_error_o
+    output logic [RingPtrBits-1:0] wptr_o,
+    output logic [           31:0] sent_o,
+    output logic [           31:0] dropped_full_o,
+    output logic [           31:0] dropped_age_o,
+    output logic                   halted_o,
+    output logic [AxiAddrBits-1:0] error_addr_o,
+    output logic [            1:0] error_cause_o,
+    output logic                   evt_threshold_o,
+    output logic                   evt_ring_overflow_o,
+    output logic                   evt_ring_error_o
 );
 
   localparam int unsigned StageDepth = BurstBeats;
@@ -80,113 +80,113 @@ module bmb_result_ring
   typedef logic [RingPtrBits-1:0] ring_ptr_t;
 
   // Candidate at the commit point
-  logic                                          cand_valid_q;
-  ring_record_t                                  cand_q;
-  logic                                          cand_stale_q;
-  logic               [      MaxAgeBits-1:0]     cand_max_q;
-  logic                                          cand_load;
-  logic                                          cand_leave;
-  logic               [          TsBits-1:0]     cand_age;
-  logic               [          TsBits-1:0]     cand_sweep_age;
-  logic                                          cand_marked;
-  logic                                          cand_stale;
-  logic                                          cand_too_old;
+  logic                              cand_valid_q;
+  ring_record_t                      cand_q;
+  logic                              cand_stale_q;
+  logic         [    MaxAgeBits-1:0] cand_max_q;
+  logic                              cand_load;
+  logic                              cand_leave;
+  logic         [        TsBits-1:0] cand_age;
+  logic         [        TsBits-1:0] cand_sweep_age;
+  logic                              cand_marked;
+  logic                              cand_stale;
+  logic                              cand_too_old;
 
   // Ring state
-  logic                                          enable_q;
-  logic                                          armed_q;
-  logic                                          rearm_q;
-  logic                                          halted_q;
-  logic               [     AxiAddrBits-1:0]     base_q;
-  ring_ptr_t                                     mask_q;
-  logic                                          full_q;
-  logic                                          enable_rise;
-  logic                                          active;
-  logic                                          writer_idle;
-  logic                                          arm_now;
-  logic                                          hold;
+  logic                              enable_q;
+  logic                              armed_q;
+  logic                              rearm_q;
+  logic                              halted_q;
+  logic         [   AxiAddrBits-1:0] base_q;
+  ring_ptr_t                         mask_q;
+  logic                              full_q;
+  logic                              enable_rise;
+  logic                              active;
+  logic                              writer_idle;
+  logic                              arm_now;
+  logic                              hold;
 
   // Commit and the open burst
-  ring_ptr_t                                     alloc_q;
-  logic               [  StageCountBits-1:0]     open_len_q;
-  logic               [  StageCountBits-1:0]     open_len_after;
-  logic               [        OpenBits-1:0]     open_age_q;
-  logic               [  StageCountBits-1:0]     stage_count_q;
-  ring_record_t                                  stage_q              [StageDepth];
-  logic                                          can_take;
-  logic                                          commit;
-  logic                                          new_burst_ok;
-  logic                                          drop_stopped;
-  logic                                          drop_age;
-  logic                                          drop_full;
-  logic                                          group_end;
-  logic                                          last_pixel;
-  logic                                          open_expired;
-  logic                                          close;
-  ring_ptr_t                                     used;
-  logic                                          full_now;
-  logic                                          full_after_commit;
+  ring_ptr_t                         alloc_q;
+  logic         [StageCountBits-1:0] open_len_q;
+  logic         [StageCountBits-1:0] open_len_after;
+  logic         [      OpenBits-1:0] open_age_q;
+  logic         [StageCountBits-1:0] stage_count_q;
+  ring_record_t                      stage_q             [    StageDepth];
+  logic                              can_take;
+  logic                              commit;
+  logic                              new_burst_ok;
+  logic                              drop_stopped;
+  logic                              drop_age;
+  logic                              drop_full;
+  logic                              group_end;
+  logic                              last_pixel;
+  logic                              open_expired;
+  logic                              close;
+  ring_ptr_t                         used;
+  logic                              full_now;
+  logic                              full_after_commit;
 
   // Burst descriptors, each the burst's AWLEN, and their pointers
-  beat_idx_t                                     desc_q               [ DescDepth];
-  desc_idx_t                                     close_ptr_q;
-  desc_idx_t                                     aw_ptr_q;
-  desc_idx_t                                     aw_done_ptr_q;
-  desc_idx_t                                     w_ptr_q;
-  desc_idx_t                                     wl_done_ptr_q;
-  desc_idx_t                                     b_ptr_q;
-  desc_idx_t                                     outstanding;
-  desc_idx_t                                     w_ahead;
-  logic               [     AxiAddrBits-1:0]     burst_addr_q         [MaxOutstanding];
-  logic               [       CycleBits-1:0]     wlast_cycle_q        [MaxOutstanding];
+  beat_idx_t                         desc_q              [     DescDepth];
+  desc_idx_t                         close_ptr_q;
+  desc_idx_t                         aw_ptr_q;
+  desc_idx_t                         aw_done_ptr_q;
+  desc_idx_t                         w_ptr_q;
+  desc_idx_t                         wl_done_ptr_q;
+  desc_idx_t                         b_ptr_q;
+  desc_idx_t                         outstanding;
+  desc_idx_t                         w_ahead;
+  logic         [   AxiAddrBits-1:0] burst_addr_q        [MaxOutstanding];
+  logic         [     CycleBits-1:0] wlast_cycle_q       [MaxOutstanding];
 
   // AXI channel state
-  logic                                          awvalid_q;
-  logic               [     AxiAddrBits-1:0]     awaddr_q;
-  beat_idx_t                                     awlen_q;
-  ring_ptr_t                                     aw_slot_q;
-  logic                                          aw_load;
-  logic                                          wvalid_q;
-  logic                                          wlast_q;
-  ring_record_t                                  wdata_q;
-  beat_idx_t                                     w_index_q;
-  beat_idx_t                                     w_beat_q;
-  logic                                          w_load;
-  logic                                          w_burst_end;
-  logic                                          wlast_fire;
-  logic                                          bready_q;
-  logic                                          b_fire;
-  logic                                          b_late;
-  logic                                          b_tracked;
-  logic                                          b_okay;
-  logic                                          b_counted;
-  logic               [       StageBits:0]       b_len;
+  logic                              awvalid_q;
+  logic         [   AxiAddrBits-1:0] awaddr_q;
+  beat_idx_t                         awlen_q;
+  ring_ptr_t                         aw_slot_q;
+  logic                              aw_load;
+  logic                              wvalid_q;
+  logic                              wlast_q;
+  ring_record_t                      wdata_q;
+  beat_idx_t                         w_index_q;
+  beat_idx_t                         w_beat_q;
+  logic                              w_load;
+  logic                              w_burst_end;
+  logic                              wlast_fire;
+  logic                              bready_q;
+  logic                              b_fire;
+  logic                              b_late;
+  logic                              b_tracked;
+  logic                              b_okay;
+  logic                              b_counted;
+  logic         [       StageBits:0] b_len;
 
   // Response watchdog
-  logic               [       CycleBits-1:0]     cycle_q;
-  logic               [       CycleBits-1:0]     waited;
-  logic                                          b_pending;
-  logic                                          timeout;
-  logic               [      DescBits+1:0]       owed_q;
+  logic         [     CycleBits-1:0] cycle_q;
+  logic         [     CycleBits-1:0] waited;
+  logic                              b_pending;
+  logic                              timeout;
+  logic         [      DescBits+1:0] owed_q;
 
   // Pointers, counters and events
-  ring_ptr_t                                     wptr_q;
-  ring_ptr_t                                     wptr;
-  logic               [              31:0]       sent_q;
-  logic               [              31:0]       dropped_full_q;
-  logic               [              31:0]       dropped_age_q;
-  logic               [     AxiAddrBits-1:0]     error_addr_q;
-  logic               [               1:0]       error_cause_q;
-  ring_ptr_t                                     unread_q;
-  logic                                          level_hit;
-  logic                                          level_hit_q;
-  logic                                          evt_threshold_q;
-  logic                                          evt_ring_overflow_q;
-  logic                                          evt_ring_error_q;
-  logic                                          marked_q;
+  ring_ptr_t                         wptr_q;
+  ring_ptr_t                         wptr;
+  logic         [              31:0] sent_q;
+  logic         [              31:0] dropped_full_q;
+  logic         [              31:0] dropped_age_q;
+  logic         [   AxiAddrBits-1:0] error_addr_q;
+  logic         [               1:0] error_cause_q;
+  ring_ptr_t                         unread_q;
+  logic                              level_hit;
+  logic                              level_hit_q;
+  logic                              evt_threshold_q;
+  logic                              evt_ring_overflow_q;
+  logic                              evt_ring_error_q;
+  logic                              marked_q;
 
   // Candidate: the maximum age is looked up the cycle it loads and every cycle it waits
-  assign cand_load = rec_valid_i && (!cand_valid_q || cand_leave);
+  assign cand_load   = rec_valid_i && (!cand_valid_q || cand_leave);
   assign rec_ready_o = cand_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -562,12 +562,18 @@ module bmb_result_ring
   // Handshakes hold
   a_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o && $stable(m_axi_awaddr_o)
-      && $stable(m_axi_awlen_o));
+      m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o && $stable(
+      m_axi_awaddr_o
+  ) && $stable(
+      m_axi_awlen_o
+  ));
   a_w_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      m_axi_wvalid_o && !m_axi_wready_i |=> m_axi_wvalid_o && $stable(m_axi_wdata_o)
-      && $stable(m_axi_wlast_o));
+      m_axi_wvalid_o && !m_axi_wready_i |=> m_axi_wvalid_o && $stable(
+      m_axi_wdata_o
+  ) && $stable(
+      m_axi_wlast_o
+  ));
 
   // AW at most 32 cycles after the burst's first commit
   a_aw_delay :
@@ -589,16 +595,33 @@ module bmb_result_ring
   // Responses only for bursts whose last beat was written, on ID 0
   a_b_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_bvalid_i |-> m_axi_bid_i == '0);
+  // Checked a cycle late on flops, because b_pending moves in the cycle of the response
+  logic b_tracked_q;
+  logic b_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_tracked_q <= 1'b0;
+      b_pending_q <= 1'b0;
+    end else begin
+      b_tracked_q <= b_tracked;
+      b_pending_q <= b_pending;
+    end
+  end
+
   a_b_issued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_tracked |-> b_pending);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_tracked_q |-> b_pending_q);
 
   // No slot for a dropped record, one outcome per record
   a_one_outcome :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0({commit, drop_stopped, drop_age, drop_full}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {commit, drop_stopped, drop_age, drop_full}
+  ));
   a_no_slot_for_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      drop_age || drop_full || drop_stopped |=> $stable(alloc_q) || arm_now);
+      drop_age || drop_full || drop_stopped |=> $stable(
+      alloc_q
+  ) || arm_now);
   a_commit_fresh :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       commit |-> !cand_stale && cand_age <= TsBits'(cand_max_q));

@@ -68,8 +68,7 @@ module bmb_result_sweep
   a_no_overlap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> !start_i);
   a_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      busy_q |-> 32'(step_q) <= LastStep);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> 32'(step_q) <= LastStep);
   a_mark_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mark_q |-> busy_q && step_q == '0);
 `endif

@@ -13,10 +13,10 @@ module bmb_result_table
     parameter int unsigned HostWaitMax = 32,
     localparam int unsigned PayloadBits = 121
 ) (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
-    input logic [TsBits-1:0]                     timestamp_i,
-    input logic [PixelsMax-1:0][MaxAgeBits-1:0]  max_age_i,
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input logic [   TsBits-1:0]                 timestamp_i,
+    input logic [PixelsMax-1:0][MaxAgeBits-1:0] max_age_i,
 
     // Record updates
     input  logic                   upd_valid_i,
@@ -75,12 +75,15 @@ module bmb_result_table
   } src_e;
 
   if (SliceData + SliceCheck > ColumnBits || Rows > SmallMacroDepth) begin : g_bad_geometry
-    $error("bmb_result_table: a slice of %0d + %0d bits or %0d rows does not fit", SliceData,
-           SliceCheck, Rows);
+    $error(
+        "bmb_result_table: a slice of %0d + %0d bits or %0d rows does not fit",
+        SliceData,
+        SliceCheck,
+        Rows
+    );
   end
 
-  function automatic rec_body_t body_of(logic [PixelBits-1:0] pixel,
-                                        logic [BodyRestBits-1:0] rest);
+  function automatic rec_body_t body_of(logic [PixelBits-1:0] pixel, logic [BodyRestBits-1:0] rest);
     return rec_body_t'({pixel, rest});
   endfunction
 
@@ -95,87 +98,87 @@ module bmb_result_table
   endfunction
 
   // Entry flags
-  logic    [     Rows-1:0] valid_q;
-  logic    [     Rows-1:0] stale_q;
+  logic      [       Rows-1:0] valid_q;
+  logic      [       Rows-1:0] stale_q;
 
   // Host request
-  logic                    host_busy_q;
-  logic                    host_issued_q;
-  lg_req_t                 host_q;
-  logic    [ WaitBits-1:0] host_wait_q;
-  logic                    host_snap_read;
-  logic                    host_needs_port;
-  logic                    host_urgent;
-  logic                    host_done;
+  logic                        host_busy_q;
+  logic                        host_issued_q;
+  lg_req_t                     host_q;
+  logic      [   WaitBits-1:0] host_wait_q;
+  logic                        host_snap_read;
+  logic                        host_needs_port;
+  logic                        host_urgent;
+  logic                        host_done;
 
   // Port
-  logic                    gnt_sweep;
-  logic                    gnt_update;
-  logic                    gnt_host;
-  logic                    sweep_live;
-  logic                    sram_req;
-  logic                    sram_we;
-  logic    [  RowBits-1:0] sram_addr;
-  logic    [ WordBits-1:0] sram_wdata;
-  logic    [ WordBits-1:0] sram_rdata;
-  logic    [PixelBits-1:0] port_pixel;
-  logic                    port_read;
-  logic                    port_write;
-  logic                    port_invalidate;
-  logic [PayloadBits-1:0]  wr_payload;
-  logic [ PaddedBits-1:0]  wr_padded;
-  logic                    inject_hit;
-  logic                    inject_used_q;
-  logic                    inject_done_q;
+  logic                        gnt_sweep;
+  logic                        gnt_update;
+  logic                        gnt_host;
+  logic                        sweep_live;
+  logic                        sram_req;
+  logic                        sram_we;
+  logic      [    RowBits-1:0] sram_addr;
+  logic      [   WordBits-1:0] sram_wdata;
+  logic      [   WordBits-1:0] sram_rdata;
+  logic      [  PixelBits-1:0] port_pixel;
+  logic                        port_read;
+  logic                        port_write;
+  logic                        port_invalidate;
+  logic      [PayloadBits-1:0] wr_payload;
+  logic      [ PaddedBits-1:0] wr_padded;
+  logic                        inject_hit;
+  logic                        inject_used_q;
+  logic                        inject_done_q;
 
   // Read pipeline
-  logic                    s1_valid_q;
-  src_e                    s1_src_q;
-  logic    [PixelBits-1:0] s1_pixel_q;
-  logic                    s1_live_q;
-  logic                    s1_stale_q;
-  logic [MaxAgeBits-1:0]   s1_max_q;
-  logic [ PaddedBits-1:0]  s1_fixed;
-  logic [     Slices-1:0]  s1_corrected;
-  logic [     Slices-1:0]  s1_uncorrectable;
-  logic [     Slices-1:0]  s1_address;
+  logic                        s1_valid_q;
+  src_e                        s1_src_q;
+  logic      [  PixelBits-1:0] s1_pixel_q;
+  logic                        s1_live_q;
+  logic                        s1_stale_q;
+  logic      [ MaxAgeBits-1:0] s1_max_q;
+  logic      [ PaddedBits-1:0] s1_fixed;
+  logic      [     Slices-1:0] s1_corrected;
+  logic      [     Slices-1:0] s1_uncorrectable;
+  logic      [     Slices-1:0] s1_address;
 
-  logic                    s2_valid_q;
-  src_e                    s2_src_q;
-  logic    [PixelBits-1:0] s2_pixel_q;
-  logic                    s2_live_q;
-  logic                    s2_stale_q;
-  logic [MaxAgeBits-1:0]   s2_max_q;
-  logic [PayloadBits-1:0]  s2_payload_q;
-  logic                    s2_corrected_q;
-  logic                    s2_bad_q;
-  rec_body_t               s2_body;
-  logic    [   TsBits-1:0] s2_sweep_age;
-  logic                    s2_mark;
+  logic                        s2_valid_q;
+  src_e                        s2_src_q;
+  logic      [  PixelBits-1:0] s2_pixel_q;
+  logic                        s2_live_q;
+  logic                        s2_stale_q;
+  logic      [ MaxAgeBits-1:0] s2_max_q;
+  logic      [PayloadBits-1:0] s2_payload_q;
+  logic                        s2_corrected_q;
+  logic                        s2_bad_q;
+  rec_body_t                   s2_body;
+  logic      [     TsBits-1:0] s2_sweep_age;
+  logic                        s2_mark;
 
-  logic                    s3_valid_q;
-  logic    [PixelBits-1:0] s3_pixel_q;
-  logic                    s3_live_q;
-  logic                    s3_stale_q;
-  logic                    s3_bad_q;
-  logic                    s3_crc_ok_q;
-  logic    [   TsBits-1:0] s3_age_q;
-  logic [MaxAgeBits-1:0]   s3_max_q;
-  logic [PayloadBits-1:0]  s3_payload_q;
-  kind_e                   s3_kind;
+  logic                        s3_valid_q;
+  logic      [  PixelBits-1:0] s3_pixel_q;
+  logic                        s3_live_q;
+  logic                        s3_stale_q;
+  logic                        s3_bad_q;
+  logic                        s3_crc_ok_q;
+  logic      [     TsBits-1:0] s3_age_q;
+  logic      [ MaxAgeBits-1:0] s3_max_q;
+  logic      [PayloadBits-1:0] s3_payload_q;
+  kind_e                       s3_kind;
 
   // Snapshot
-  logic                    snap_valid_q;
-  logic    [PixelBits-1:0] snap_pixel_q;
-  kind_e                   snap_kind_q;
-  logic [PayloadBits-1:0]  snap_payload_q;
+  logic                        snap_valid_q;
+  logic      [  PixelBits-1:0] snap_pixel_q;
+  kind_e                       snap_kind_q;
+  logic      [PayloadBits-1:0] snap_payload_q;
 
   // Counters
-  logic    [         31:0] writes_q;
-  logic    [         31:0] corrected_q;
-  logic    [         31:0] uncorrectable_q;
-  logic                    evt_corrected_q;
-  logic                    evt_error_q;
+  logic      [           31:0] writes_q;
+  logic      [           31:0] corrected_q;
+  logic      [           31:0] uncorrectable_q;
+  logic                        evt_corrected_q;
+  logic                        evt_error_q;
 
   // Host requests, one at a time
   assign lg_req_ready_o = !host_busy_q;
@@ -199,8 +202,9 @@ module bmb_result_table
   assign sram_addr = RowBits'(port_pixel);
 
   // Write data and injection
-  assign wr_payload = gnt_update ? upd_payload_i
-      : {host_q.record[$bits(record_t)-1-:CheckBits], host_q.record[BodyRestBits-1:0]};
+  assign wr_payload = gnt_update ? upd_payload_i : {host_q.record[$bits(
+      record_t
+  )-1-:CheckBits], host_q.record[BodyRestBits-1:0]};
   assign wr_padded = PaddedBits'(wr_payload);
   assign inject_hit = lg_inject_i.arm && !inject_used_q && port_write
       && (port_pixel == lg_inject_i.pixel);
@@ -522,8 +526,9 @@ module bmb_result_table
 
   // One grant per cycle, and the sweep never writes
   a_one_grant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0({gnt_sweep, gnt_update, gnt_host}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {gnt_sweep, gnt_update, gnt_host}
+  ));
   a_sweep_reads_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_busy_i |-> !sram_we);
   a_sweep_no_flag_write :
@@ -533,7 +538,9 @@ module bmb_result_table
   // Request and response handshake
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lg_req_valid_i && !lg_req_ready_o |=> lg_req_valid_i && $stable(lg_req_i));
+      lg_req_valid_i && !lg_req_ready_o |=> lg_req_valid_i && $stable(
+      lg_req_i
+  ));
   a_rsp_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lg_rsp_valid_o |-> host_busy_q);
   a_read_bound :
@@ -550,8 +557,7 @@ module bmb_result_table
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_q && !s3_live_q |-> lg_rsp_o.data == LgWordEmpty);
   a_stage_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s3_valid_q |-> !host_snap_read);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q |-> !host_snap_read);
 `endif
 
 endmodule
