@@ -2,16 +2,45 @@ Result store
 ============
 
 The result store (``bmb_result``) takes the record bodies of the fine estimator, adds the
-check code and writes the records into a ring in host memory over the AXI4 write master. It
-never stalls the estimator: ``res_ready_o`` is always high, and a record that cannot be kept
-is dropped and counted. The record format and the check code are given in
-:doc:`interface`.
+check code, writes the records into a ring in host memory over the AXI4 write master and keeps
+each pixel's newest good record in the last-good table. A record that cannot be kept is
+dropped and counted, so AXI backpressure never reaches the estimator. The record format and
+the check code are given in :doc:`interface`.
 
-Records first enter a 32-record queue. When the queue is full, the new record is dropped,
-``RING_DROP_FIFO`` counts it and the RESULT_OVERFLOW event fires. A record leaving the queue
-is given a slot in the ring, or is dropped because the ring is full, disabled or halted.
-Placed records wait in a 16-record staging buffer until their burst is written. If the
-staging buffer is full, records wait in the queue.
+The unit is split into five modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Contents
+   * - ``bmb_result``
+     - Input stage with the check code, the record and update queues, counters, wiring
+   * - ``bmb_result_queue``
+     - Flop FIFO whose entries carry a stale mark set by the wrap sweep
+   * - ``bmb_result_ring``
+     - Commit point, staging buffer, AXI channels, response watchdog, ring counters
+   * - ``bmb_result_table``
+     - Last-good table SRAM, entry flags, port arbitration, read pipeline, snapshot
+   * - ``bmb_result_sweep``
+     - Wrap sweep sequencer
+
+Record path
+-----------
+
+A record taken from the estimator spends one cycle in the input stage, where its check code
+is computed, and then enters the 32-record queue. When the queue is full, the record is
+dropped, ``RING_DROP_FIFO`` counts it and the RESULT_OVERFLOW event fires. The head of the
+queue moves to the commit point of the ring writer, which commits it into a burst or drops
+it. A record with CAUSE 0 that is not marked stale also goes from the input stage into a
+four-record update queue that feeds the last-good table.
+
+``res_ready_o`` is low only when the update queue could not take the record now in the input
+stage and one more. The update queue drains at one record per cycle whenever the table port
+is free, so it fills only while the wrap sweep holds the port. ``res_ready_o`` is therefore
+low for at most ``Cfg.Pixels + 8`` cycles once per sweep (136 cycles in the default build),
+and never because of the AXI side.
 
 Ring layout
 -----------
@@ -31,7 +60,7 @@ Three 21-bit pointers count records and wrap at 2^21:
    * - Pointer
      - Meaning
    * - allocation
-     - Records that have been given a slot (internal).
+     - Records that have been committed, each with its slot (internal).
    * - ``RING_WPTR``
      - Records whose every beat, and every beat before them, has an OKAY response.
    * - ``RING_RPTR``
@@ -40,40 +69,69 @@ Three 21-bit pointers count records and wrap at 2^21:
 The host may read every record below ``RING_WPTR``. The number of unread records is
 ``(RING_WPTR - RING_RPTR) mod 2^21``.
 
-Placing records
----------------
+Committing records
+------------------
 
-A record leaving the queue while the ring is enabled and not halted is placed when
-``(allocation - RING_RPTR) mod 2^21`` is below the ring size. It gets slot ``allocation``, and
-the allocation pointer advances. Otherwise the ring is full, the record is dropped,
-``RING_DROP_FULL`` counts it and the RING_OVERFLOW event fires. The full check is a flop, so
-it compares with ``RING_RPTR`` as it stood one cycle earlier. A slot freed by a
-``RING_RPTR`` write can therefore take a record from the second cycle after that write. A
-record placed while the old pointer still showed the ring full is dropped.
+The commit point holds one record. In every cycle the record there is handled by the first
+of these rules that applies:
 
-Records that leave the queue while the ring is disabled or halted are dropped and counted in
-``RING_DROP_FULL`` too, but fire no event.
+#. The ring is being re-armed after an enable: the record waits.
+#. The ring is disabled, halted or has never been enabled: the record is dropped and counted
+   in ``RING_DROP_FULL``, with no event.
+#. The record is marked stale, or its age is above ``MAX_AGE`` of its pixel: the record is
+   dropped and counted in ``RING_DROP_AGE``.
+#. The ring is full: the record is dropped, ``RING_DROP_FULL`` counts it and the
+   RING_OVERFLOW event fires.
+#. The record is committed if the staging buffer has room and either a burst is open or a
+   new burst may be opened. Otherwise it waits and the rules are applied again in the next
+   cycle.
+
+The age is ``(timestamp_i - record timestamp) mod 2^16`` in the cycle of the decision, so a
+record that waits is judged by its age when it leaves. The ``MAX_AGE`` value of a pixel is
+looked up in the cycle before the decision, so a register write reaches the commit point one
+cycle after the register unit applies it. A dropped record takes no slot.
+
+A committed record gets slot ``allocation``, the allocation pointer advances and the record
+is copied into the 16-record staging buffer, from which its W beat is sent. The ring is full
+when ``(allocation - RING_RPTR) mod 2^21`` has reached the ring size. The full check is a flop,
+so it compares with ``RING_RPTR`` as it stood one cycle earlier. A slot freed by a
+``RING_RPTR`` write can therefore take a record from the second cycle after that write, and a
+record decided while the old pointer still showed the ring full is dropped.
+
+A new burst may be opened only when no AW is waiting for ``AWREADY`` (or it is taken in this
+cycle), every closed burst has had its AW offered, and fewer than four bursts are closed and
+still waiting for their response. The AW of the new burst can then be offered as soon as it
+closes. A record that finds no burst open and these conditions unmet waits at the commit
+point, and the records behind it wait in the queue, where the wrap sweep can still mark
+them.
 
 Bursts
 ------
 
-The records placed in one aligned group of 16 slots form one INCR burst of 128-bit beats
-(AWSIZE 4, AWLEN the number of records minus one). The burst is issued as soon as one of
-these holds:
+The records committed into one aligned group of 16 slots form one INCR burst of 128-bit
+beats (AWSIZE 4, AWLEN the number of records minus one). The open burst closes as soon as
+one of these holds:
 
-* the group is complete (the record in the group's last slot has been placed);
-* the record of the frame's last pixel (``pixel == Cfg.Pixels - 1``) has been placed;
-* the oldest placed record of the burst has waited 4,096 cycles;
+* the group is complete (the record in the group's last slot has been committed);
+* the record of the frame's last pixel (``pixel == Cfg.Pixels - 1``) has been committed;
+* 29 cycles have passed since the burst's first record was committed;
 * the ring has been disabled or has halted.
 
-The ring base is aligned to the ring size and the ring holds at least 16 records, so a burst
-never crosses a 4 KB boundary or the end of the ring. Records placed after a burst was issued
-early start a new burst in the rest of the same group.
+The AW of a closed burst is offered two cycles after it closes, so a burst's AW is offered at
+most 32 cycles after its first commit. The ring base is aligned to the ring size and the ring
+holds at least 16 records, so a burst never crosses a 4 KB boundary or the end of the ring.
+Records committed after a burst closed early start a new burst in the rest of the same group.
 
 The other AW fields are fixed: ID 0, BURST INCR, CACHE 4'b0010, PROT 0, LOCK 0, QOS 0, and
 WSTRB is all ones. Up to four bursts are outstanding, counted from AW issue to B. Each burst's
-W beats follow its AW handshake, and bursts are written in AW order. AW may run up to four
-bursts ahead of W. ``BREADY`` is high whenever the block is out of reset.
+W beats follow its AW handshake, and bursts are written in AW order. ``AWVALID`` and
+``WVALID`` are never withdrawn before their handshake. ``BREADY`` is high whenever the block
+is out of reset.
+
+The writer commits at most one record per cycle and pauses for at least a cycle between
+bursts, so a
+long stream of records arriving at one per cycle fills the queue. The estimator delivers far
+fewer records than that.
 
 Example
 -------
@@ -81,7 +139,7 @@ Example
 Take a 64-record ring (``RING_SIZE`` = 6, 1 KB) at ``RING_BASE`` = 0x8000_0000 in the
 default build with 128 pixels. The previous frame's last record was record 59, so its burst
 ended there. The next frame's 128 records are numbers 60 to 187. They go out as these bursts,
-assuming the host keeps up:
+assuming the host keeps up and no record is too old:
 
 .. list-table::
    :header-rows: 1
@@ -90,7 +148,7 @@ assuming the host keeps up:
    * - Records
      - AWADDR
      - AWLEN
-     - Issued when
+     - Closed when
    * - 60 to 63
      - 0x8000_03C0
      - 3
@@ -112,35 +170,57 @@ assuming the host keeps up:
      - 11
      - record 187 is pixel 127
 
-When every response is OKAY, ``RING_WPTR`` then reads 188.
+When every response is OKAY, ``RING_WPTR`` then reads 188. Had the record of pixel 70 been
+dropped for its age, pixel 71 would have taken slot 74 and every later record one slot
+earlier.
 
 Responses and errors
 --------------------
 
 Responses come back in order on ID 0. An OKAY response adds the burst's length to
 ``RING_SENT`` and to ``RING_WPTR``. The first SLVERR or DECERR halts the ring:
-``STATUS.RING_HALTED`` is set, the RING_ERROR event fires once, and ``RING_WPTR`` stops
-where it is, so the host never reads past the failed burst. The burst's records are not
-counted as sent or dropped. Bursts already placed are still written, because their slots are
-taken, and their OKAY responses count in ``RING_SENT`` only. Every record that arrives while
-the ring is halted is dropped into ``RING_DROP_FULL``.
+``STATUS.RING_HALTED`` is set, ``RING_ERR_ADDR`` takes the burst's AWADDR, ``RING_ERR_CAUSE``
+takes 2 (SLVERR) or 3 (DECERR), and the RING_ERROR event fires once. ``RING_WPTR`` stops where
+it is, so the host never reads past the failed burst. The burst's records are counted neither
+as sent nor as dropped. Bursts already closed are still written, because their slots are
+taken, and their OKAY responses count in ``RING_SENT`` only. Every record that reaches the
+commit point while the ring is halted is dropped into ``RING_DROP_FULL``.
 
-The host restarts the ring by writing ``RING_CTRL.ENABLE`` to 0 and then to 1.
+Response watchdog
+-----------------
+
+When ``WATCHDOG`` is not 0, every burst must get its response within ``WATCHDOG`` cycles of
+the cycle in which its last W beat was accepted. Take that cycle as t. A response accepted in
+cycle t + ``WATCHDOG`` is still on time. If it has not come by then, the ring halts with
+cause 1 (timeout): from cycle t + ``WATCHDOG`` + 1 ``STATUS.RING_HALTED`` is set,
+``RING_ERR_ADDR`` holds the burst's AWADDR, ``RING_ERR_CAUSE`` reads 1 and RING_ERROR fires.
+
+At the timeout the writer forgets every burst whose AW has been offered and whose response
+has not come. Forgotten bursts no longer count against the four outstanding and the re-arm
+does not wait for their responses. Their W beats are still sent, because AXI does not allow
+an accepted AW to go without its data. The writer counts how many responses it still owes to
+forgotten bursts. Because responses come in order, the next responses up to that count are
+taken as theirs: they are accepted and ignored, so they move neither ``RING_WPTR`` nor
+``RING_SENT`` and an error among them halts nothing. If a forgotten burst never answers, a
+later burst's response is taken for it instead, and that later burst then times out in turn.
+
+A timeout while the ring is already halted or is being re-armed forgets the bursts in the
+same way but does not log, halt again or fire the event.
 
 Disabling and enabling
 ----------------------
 
-When ``RING_CTRL.ENABLE`` goes to 0, placing stops and the open burst is issued at once.
-Bursts already placed complete, and their responses still move ``RING_WPTR``, so the host
-can read the last records of the stopped ring.
+When ``RING_CTRL.ENABLE`` goes to 0, committing stops and the open burst closes at once.
+Closed bursts complete, and their responses still move ``RING_WPTR``, so the host can read the
+last records of the stopped ring.
 
-When ``RING_CTRL.ENABLE`` goes from 0 to 1, ``RING_WPTR`` reads 0 and ``RING_HALTED`` is
-cleared in that same cycle, and the register unit sets ``RING_RPTR`` to 0. If bursts of the
-previous ring are still outstanding, new records wait in the queue until the last of those
-responses has arrived, and those responses move neither ``RING_WPTR`` nor the halt. Then
-``RING_BASE`` and ``RING_SIZE`` are taken, the allocation pointer starts at 0 and placing
-begins. With a slow interconnect the queue can fill during this wait, and its drops are
-counted in ``RING_DROP_FIFO``.
+When ``RING_CTRL.ENABLE`` goes from 0 to 1, ``RING_WPTR`` reads 0 and ``RING_HALTED``,
+``RING_ERR_ADDR`` and ``RING_ERR_CAUSE`` are cleared in that same cycle, and the register unit
+sets ``RING_RPTR`` to 0. The writer then waits until every closed burst of the previous ring
+has been answered or forgotten and has sent all its W beats. Responses during this wait move
+neither ``RING_WPTR`` nor the halt. Then ``RING_BASE`` and ``RING_SIZE`` are taken, the
+allocation pointer starts at 0 and committing begins. With a slow interconnect the queue can
+fill during this wait, and its drops are counted in ``RING_DROP_FIFO``.
 
 Threshold
 ---------
@@ -149,6 +229,152 @@ When ``RING_LEVEL`` is not 0 and the unread count is at least ``RING_LEVEL``, th
 condition holds. The RING_THRESHOLD event fires on its rising edge, two cycles after the
 pointer change that caused it. The event fires again only after the condition has gone
 away, for example after the host has advanced ``RING_RPTR``.
+
+Last-good table
+---------------
+
+The table holds, for each pixel, the newest record with CAUSE 0 that entered the result
+store without a stale mark. It is a one-port SRAM of ``Cfg.Pixels`` rows behind
+``bmb_sram_sp``, one row per pixel, made of three ``fakeram7_128x64`` columns. The record is
+stored without its PIXEL field as ``P = {record[127:120], record[112:0]}`` (121 bits), cut
+into three slices of 41 bits. Each slice has its own Hsiao SECDED code of 7 check bits over
+the slice and the 7-bit pixel index, which is folded in and not stored, as in the histogram
+banks (:doc:`accumulator`).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 25 25
+
+   * - Column
+     - Bits 40:0
+     - Bits 47:41
+     - Bits 63:48
+   * - 0
+     - ``P[40:0]``
+     - check
+     - zero
+   * - 1
+     - ``P[81:41]``
+     - check
+     - zero
+   * - 2
+     - ``P[120:82]``, bits 40:39 zero
+     - check
+     - zero
+
+Each slice is decoded on every read. A single-bit error is corrected, a double-bit error is
+uncorrectable, and a word read from another pixel's row (a stuck address bit in one column)
+shows a syndrome equal to a pixel-index column and is an address error.
+
+Beside the SRAM, every entry has a valid and a stale flop, both cleared by reset, so every
+entry is EMPTY after reset while the SRAM itself is not reset. A write sets valid and clears
+stale. An invalidate clears both. Only the wrap sweep sets stale.
+
+The port serves one request per cycle in this order: the sweep, which holds the port for its
+whole walk, then the update queue, then the register unit. A register unit request that has
+waited 32 cycles goes ahead of the update queue for one access, so updates can never starve
+it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Request
+     - Action
+   * - Update
+     - Writes the record's payload to its pixel's row, sets valid, clears stale.
+   * - ``LgWrite``
+     - Writes ``lg_req.record`` (the pixel field is ignored) to the row of ``lg_req.pixel``,
+       sets valid, clears stale. Answered in the cycle after its port access.
+   * - ``LgInvalidate``
+     - Clears valid and stale of ``lg_req.pixel``, without an SRAM access. Answered in the
+       cycle after its turn on the port.
+   * - ``LgRead`` word 0
+     - Reads, corrects and checks the entry. Answered three cycles after its port access.
+   * - ``LgRead`` words 1 to 3
+     - Answered from the snapshot in the cycle after the request is taken, without the port.
+
+The register unit's requests are taken one at a time: ``lg_req_ready_o`` is low from the
+cycle after a request is taken until its response. A word-0 read takes at most
+``1 + (Cfg.Pixels + 3) + 32 + 4`` cycles from request to response (168 in the default build),
+well inside the 300 cycles of :doc:`interface`, and an assertion checks the 300-cycle bound.
+The longest word-0 read seen by the unit testbench is 134 cycles in the default build
+(``make test-result``).
+
+Word-0 checks
+~~~~~~~~~~~~~
+
+A word-0 read samples the valid and stale flops in the cycle of its SRAM access, so it sees
+the entry before or after any write, never a mix. It then answers with the first of these
+that holds:
+
+#. EMPTY when valid is clear;
+#. STALE when the stale flop is set;
+#. CORRUPT when any slice is uncorrectable or has an address error;
+#. STALE when the age of the corrected timestamp is above ``MAX_AGE`` of the pixel;
+#. CORRUPT when the check code of the corrected record is wrong;
+#. otherwise data word 0.
+
+The age is taken against ``timestamp_i`` two cycles after the port access, and ``MAX_AGE``
+is the value in the cycle of the access. An entry with an uncorrectable slice has no known
+age, so it reads CORRUPT rather than STALE unless the sweep has already marked it.
+
+The result goes into the snapshot together with the pixel, the corrected payload and a valid
+bit. Words 1 to 3 of the same pixel then return the same error word, or the data words of
+the snapshot. Words 1 to 3 of another pixel, or with no valid snapshot, return NO-SNAPSHOT.
+Reset clears the snapshot's valid bit. A write or an invalidate of the snapshot's pixel
+leaves the snapshot as it is.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+While ``lg_inject_i.arm`` is set, the next write (update or ``LgWrite``) to
+``lg_inject_i.pixel`` is altered in column ``lg_inject_i.slice``: its check bits are computed
+with the pixel index XOR ``lg_inject_i.fold_flip``, and its 64 physical bits are XORed with
+``lg_inject_i.flip``. ``lg_inject_done_o`` pulses in the next cycle, and the register unit
+clears ``ARM`` on it. One arming alters one write only: a write in the cycle before ``ARM``
+falls is left alone. A flip of bits 63:48 lands on unused bits and is never seen.
+
+Table counters and events
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``TABLE_UPDATES`` counts every write into the table, updates and ``LgWrite`` alike. Every read
+of an entry that is valid and not stale, by the sweep or a word-0 read, counts in
+``TABLE_CORRECTED`` and pulses ``evt_table_corrected_o`` (ECC_CORRECTED) when a slice was
+corrected and none is uncorrectable. It counts in ``TABLE_UNCORRECTABLE`` and pulses
+``evt_table_error_o`` (TABLE_ERROR) when any slice is uncorrectable or has an address error.
+Reads of EMPTY or stale entries are not decoded for these counters. A wrong check code after
+correction reads CORRUPT but is counted nowhere, because it is not a SECDED error.
+
+Wrap sweep
+----------
+
+The sequencer pulses ``ts_sweep_i`` each time the timestamp crosses a multiple of 32,768
+ticks. The sweep takes ``timestamp_i`` of that cycle as its sweep time and counts in
+``SWEEPS``. In the next cycle it marks, at once, every record waiting in the input stage, the
+record queue, the commit point and the update queue whose age at the sweep time,
+``(sweep time - record timestamp) mod 2^16``, is 16,384 ticks or more. A marked record keeps
+its mark. At the commit point it is dropped into ``RING_DROP_AGE``, also when the mark is set
+in the cycle of the decision. In the update queue it is discarded and never enters the table.
+Records already committed are not marked, because their age at commit was at most
+``MAX_AGE`` and their slots are taken.
+
+From the same cycle the sweep walks the table, pixel 0 to ``Cfg.Pixels - 1``, one per cycle.
+It reads every entry that is valid and not stale, corrects it, and sets its stale flop when
+the corrected timestamp is 16,384 ticks or more older than the sweep time, or when a slice is
+uncorrectable or has an address error. Its reads count in the table counters like any other.
+The sweep writes nothing into the SRAM, so a bit error can never remove or forge a stale
+mark. It keeps the port for three more cycles after the last pixel, so that the marks of its
+last reads land before any write, and the whole walk takes ``Cfg.Pixels + 3`` cycles.
+
+Updates, ``LgWrite`` and ``LgInvalidate`` wait while the sweep holds the port. An update of an
+entry that the sweep has just marked is written after the walk, so the update wins and clears
+the mark. Because no write reaches the table during the walk, the sweep never has to read an
+entry a second time.
+
+``SWEEP_MARKED`` counts the table entries and the records marked by the sweep. Records in the
+update queue are copies of records that are also counted in the ring path, so their marks are
+not counted.
 
 Counters and events
 -------------------
@@ -163,40 +389,51 @@ Counters and events
      - records acknowledged OKAY, including those after a halt and those of a previous ring
        that complete after re-enabling
    * - ``RING_DROP_FULL``
-     - records dropped because the ring was full, disabled or halted
+     - records dropped at the commit point because the ring was full, disabled or halted
    * - ``RING_DROP_FIFO``
      - records dropped at the full record queue
+   * - ``RING_DROP_AGE``
+     - records dropped at the commit point for their age or a stale mark
+   * - ``RING_ERR_ADDR``, ``RING_ERR_CAUSE``
+     - AWADDR and cause of the burst that halted the ring, cleared when the ring is enabled
+   * - ``TABLE_UPDATES``, ``TABLE_CORRECTED``, ``TABLE_UNCORRECTABLE``
+     - table writes, corrected and uncorrectable table reads
+   * - ``SWEEPS``, ``SWEEP_MARKED``
+     - sweeps started, entries and records marked
    * - RING_OVERFLOW
      - each record dropped because the ring was full
    * - RESULT_OVERFLOW
      - each record dropped at the full queue
    * - RING_ERROR
-     - the response that halts the ring
+     - the response or the timeout that halts the ring
    * - RING_THRESHOLD
      - the rising edge of the threshold condition
+   * - ECC_CORRECTED, TABLE_ERROR
+     - each corrected or uncorrectable table read
 
 The counters are 32 bits, wrap, and are cleared only by reset. Once the AXI side is quiet,
 every record is accounted for: the records delivered by the estimator equal
-``RING_SENT + RING_DROP_FULL + RING_DROP_FIFO`` plus the records of bursts that got an error
-response.
+``RING_SENT + RING_DROP_FULL + RING_DROP_FIFO + RING_DROP_AGE`` plus the records of bursts that
+got an error response or were forgotten after a timeout.
 
-The timestamp input is reserved for the record age check and is not used yet.
+Assertions
+----------
 
-Last-good table
----------------
+Each module ends with concurrent assertions. They cover the AW and W handshakes, the 4 KB and
+ring-end limits, the AW within 32 cycles of a burst's first commit, one outcome per record at
+the commit point and no slot for a dropped record, the staging and outstanding bounds, the
+queue overflow and underflow, the sweep never writing the table and never overlapping a
+second sweep, one table grant per cycle, the 300-cycle word-0 bound, the snapshot pixel rule,
+a stale or empty entry never returning data, and the bound on ``res_ready_o`` being low.
 
-The last-good table, its freshness check and the wrap sweep are specified here but are not
-built yet. The table holds each pixel's newest record whose status is good, in one-port SRAM
-behind ``bmb_sram_sp``. Each macro column of an entry carries its own SECDED code with the
-pixel index folded in, as in the histogram banks, so a single-bit error is corrected on every
-read and an entry read from the wrong row is reported as corrupt.
+Testbench
+---------
 
-Beside the SRAM, every entry has two flip-flops, valid and stale, both cleared by reset. A
-table update of a pixel sets its valid bit and clears its stale bit. The wrap sweep starts
-each time the timestamp crosses a multiple of 32,768 ticks. For every valid entry it reads the
-entry, corrects it, and sets the stale bit when the corrected timestamp is 16,384 ticks old or
-more. The sweep writes nothing into the SRAM, so a bit error can never remove or forge a stale
-mark. An entry whose code the sweep cannot correct is marked stale as well, because its age
-cannot be known. A read of a stale entry returns the STALE error word and never data, and a
-read of an uncorrectable entry that is not yet stale returns the CORRUPT word. An update of the same pixel in the cycle the
-sweep reads it wins, and the sweep rereads the entry.
+``dv/unit/result/tb_result.sv`` drives ``bmb_result`` alone, with its own AXI slave and its own
+model of the record check code, the readout words and the table. ``make test-result`` runs it
+in the default and small builds. It checks the reset state and the snapshot rules, 384 random
+records with table contents and ring contents compared record by record, the age limit at
+the table and at commit, single-bit, double-bit and pixel-index faults injected in every
+column, a wrong check code, a stuck address bit in one macro, a sweep with ages on both sides
+of 16,384 and an uncorrectable entry, the marks on records waiting behind a stalled AW, an
+SLVERR with its error log, and the response watchdog with a late response after re-enabling.
