@@ -1,10 +1,11 @@
-// Register unit. An APB4 slave with zero wait states, except one for LOSS reads, holds the
-// runtime configuration and gives windows onto the status and tables of the other units.
-// Every transfer is decoded in its setup phase, so read data, PSLVERR and the write target
-// come from flops in the access phase, and a write takes effect in the cycle after it. An
+// Register unit. An APB4 slave holds the runtime configuration and gives windows onto the
+// status and tables of the other units. Every transfer is decoded in its setup phase, so read
+// data, PSLVERR and the write target come from flops in the access phase, and a write takes
+// effect in the cycle after it. LOSS and CONTEXT reads take one wait state, and LG reads wait
+// for the result store's answer on the table port, which they share with the self-test. An
 // access phase whose setup phase fell in reset gets one wait state in which it is decoded
-// again. The error log, maintenance and injection registers sit in bmb_regs_maint, the
-// interrupt queue in bmb_irq_queue.
+// again. The flop tables sit in bmb_regs_tables, the error log, maintenance and injection
+// registers in bmb_regs_maint, the self-test in bmb_selftest and the queue in bmb_irq_queue.
 module bmb_regs
   import bmb_pkg::*;
 #(
@@ -53,7 +54,10 @@ module bmb_regs
     input  logic                              ecc_valid_i,
     input  ecc_evt_t                          ecc_i,
     output logic          [    PixelBits-1:0] ctx_rd_pixel_o,
+    // The pixel and window bases of the context entry are not shown
+    /* verilator lint_off UNUSEDSIGNAL */
     input  ctx_t                              ctx_rd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                              lg_req_valid_o,
     output lg_req_t                           lg_req_o,
     input  logic                              lg_req_ready_i,
@@ -71,35 +75,18 @@ module bmb_regs
   // Register map
   localparam addr_t AddrId = 16'h0000;
   localparam addr_t AddrBuild = 16'h0004;
-  localparam addr_t AddrCtrl = 16'h0008;
   localparam addr_t AddrStatus = 16'h000C;
-  localparam addr_t AddrCoarseShots = 16'h0010;
-  localparam addr_t AddrGapShots = 16'h0014;
-  localparam addr_t AddrFineShots = 16'h0018;
-  localparam addr_t AddrWindowTicks = 16'h001C;
-  localparam addr_t AddrSeqLimit = 16'h0020;
-  localparam addr_t AddrMarkerTimeout = 16'h0024;
-  localparam addr_t AddrTsPrescale = 16'h0028;
   localparam addr_t AddrTimestamp = 16'h002C;
-  localparam addr_t AddrWatchdog = 16'h0030;
-  localparam addr_t AddrPeakK = 16'h0040;
-  localparam addr_t AddrPulseTaps = 16'h0044;
-  localparam addr_t AddrFineK = 16'h0048;
-  localparam addr_t AddrFineScale = 16'h004C;
-  localparam addr_t AddrFineSpan = 16'h0050;
   localparam addr_t AddrIrqVector = 16'h0060;
   localparam addr_t AddrIrqStatus = 16'h0064;
   localparam addr_t AddrEventStatus = 16'h0068;
-  localparam addr_t AddrEventEnable = 16'h006C;
-  localparam addr_t AddrRingBase = 16'h0080;
-  localparam addr_t AddrRingSize = 16'h0084;
-  localparam addr_t AddrRingCtrl = 16'h0088;
   localparam addr_t AddrRingWptr = 16'h008C;
-  localparam addr_t AddrRingRptr = 16'h0090;
-  localparam addr_t AddrRingLevel = 16'h0094;
   localparam addr_t AddrRingSent = 16'h0098;
   localparam addr_t AddrRingDropFull = 16'h009C;
   localparam addr_t AddrRingDropFifo = 16'h00A0;
+  localparam addr_t AddrRingDropAge = 16'h00A4;
+  localparam addr_t AddrRingErrAddr = 16'h00A8;
+  localparam addr_t AddrRingErrCause = 16'h00AC;
   localparam addr_t AddrRejParity = 16'h0100;
   localparam addr_t AddrRejPixel = 16'h0104;
   localparam addr_t AddrRejWindow = 16'h0108;
@@ -115,10 +102,14 @@ module bmb_regs
   localparam addr_t AddrDeadlineMisses = 16'h0130;
   localparam addr_t AddrEccCorrected = 16'h0134;
   localparam addr_t AddrEccUncorrectable = 16'h0138;
-
-  // Error log, maintenance and injection: 0x180 to 0x1FF
-  localparam int unsigned MaintRegionLow = 7;
-  localparam logic [ApbAddrBits-1:MaintRegionLow] MaintRegion = 9'h003;
+  localparam addr_t AddrWatchdogs = 16'h013C;
+  localparam addr_t AddrTableUpdates = 16'h0140;
+  localparam addr_t AddrTableCorrected = 16'h0144;
+  localparam addr_t AddrTableUncorrectable = 16'h0148;
+  localparam addr_t AddrSweeps = 16'h014C;
+  localparam addr_t AddrSweepMarked = 16'h0150;
+  localparam addr_t AddrSelftestCtrl = 16'h0200;
+  localparam addr_t AddrSelftestStatus = 16'h0204;
 
   // Table windows, selected by address bits 15:10
   localparam int unsigned TableSelectLow = 10;
@@ -127,157 +118,153 @@ module bmb_regs
   localparam logic [5:0] TableWindow = 6'h05;
   localparam logic [5:0] TableOffset = 6'h06;
   localparam logic [5:0] TableWalk = 6'h07;
+  localparam logic [5:0] TableLastGood = 6'h08;
+  localparam logic [5:0] TableLastGoodHigh = 6'h09;
+  localparam logic [5:0] TableMaxAge = 6'h0A;
+  localparam logic [5:0] TableContext = 6'h0C;
   localparam int unsigned TableIndexBits = 8;
-  localparam int unsigned OffsetIndexBits = $clog2(Cfg.Pixels);
-  localparam int unsigned WalkIndexBits = $clog2(WalkEntries);
-  localparam int unsigned TableWordBits = 16;
+  localparam int unsigned LgPixelLow = 4;
 
   // Fixed values and limits
   localparam data_t IdValue = 32'h424D_5443;
-  localparam int unsigned ShotsLimit = 65536;
-  localparam int unsigned WindowTicksMax = 16384;
-  localparam int unsigned FineSpanMax = 8;
-  localparam int unsigned RingSizeMin = 4;
-  localparam int unsigned RingSizeMax = 20;
-  localparam int unsigned RecordBytesLog2 = 4;
   localparam int unsigned QueueCountBits = 5;
-  localparam int unsigned SumBits = 18;
   localparam int unsigned StatusHaltedBit = 4;
+  localparam int unsigned StatusSelftestBit = 5;
   localparam int unsigned StatusFrameLow = 16;
+  localparam int unsigned SelftestPassLow = 8;
   localparam int unsigned IrqVectorValidBit = 31;
   localparam int unsigned IrqLostBit = 8;
-
-  // Reset values
-  localparam logic [SeqBits-1:0] CoarseShotsReset = 16'd400;
-  localparam logic [SeqBits-1:0] GapShotsReset = 16'd20;
-  localparam logic [SeqBits-1:0] FineShotsReset = 16'd1200;
-  localparam logic [TimeBits:0] WindowTicksReset = 15'd16384;
-  localparam logic [SeqBits-1:0] SeqLimitReset = 16'd64;
-  localparam logic [15:0] TsPrescaleReset = 16'd4499;
-  localparam logic [23:0] WatchdogReset = 24'd1000000;
-  localparam logic [7:0] PeakKReset = 8'h50;
-  localparam logic [Taps-1:0][7:0] TapsReset = {8'd0, 8'd1, 8'd2, 8'd1};
-  localparam logic [7:0] FineKReset = 8'h30;
-  localparam logic [15:0] FineScaleReset = 16'd3072;
-  localparam logic [3:0] FineSpanReset = 4'd4;
-  localparam logic [IrqSources-1:0] EventEnableReset = '1;
-  localparam logic [4:0] RingSizeReset = 5'd4;
+  localparam logic PortHost = 1'b0;
+  localparam logic PortSelftest = 1'b1;
 
   typedef enum logic [4:0] {
     WrNone,
-    WrCtrl,
-    WrCoarseShots,
-    WrGapShots,
-    WrFineShots,
-    WrWindowTicks,
-    WrSeqLimit,
-    WrMarkerTimeout,
-    WrTsPrescale,
-    WrWatchdog,
-    WrPeakK,
-    WrPulseTaps,
-    WrFineK,
-    WrFineScale,
-    WrFineSpan,
     WrIrqStatus,
     WrEventStatus,
-    WrEventEnable,
-    WrRingBase,
-    WrRingSize,
-    WrRingCtrl,
-    WrRingRptr,
-    WrRingLevel,
     WrOffset,
     WrWalk,
-    WrMaint
+    WrMaxAge,
+    WrConfig,
+    WrMaint,
+    WrSelftest
   } target_e;
 
+  typedef enum logic [1:0] {
+    PortFree,
+    PortPresent,
+    PortWait
+  } port_state_e;
+
   // Configuration registers
-  logic                               enable_q;
-  logic     [       SeqBits-1:0]      coarse_shots_q;
-  logic     [       SeqBits-1:0]      gap_shots_q;
-  logic     [       SeqBits-1:0]      fine_shots_q;
-  logic     [        TimeBits:0]      window_ticks_q;
-  logic     [       SeqBits-1:0]      seq_limit_q;
-  logic     [              23:0]      marker_timeout_q;
-  logic     [              15:0]      ts_prescale_q;
-  logic     [              23:0]      watchdog_q;
-  logic     [               7:0]      peak_k_q;
-  logic     [          Taps-1:0][7:0] taps_q;
-  logic     [               7:0]      fine_k_q;
-  logic     [              15:0]      fine_scale_q;
-  logic     [               3:0]      fine_span_q;
-  logic     [ TableWordBits-1:0]      offset_q         [ Cfg.Pixels];
-  logic     [ TableWordBits-1:0]      walk_q           [WalkEntries];
-  logic     [    IrqSources-1:0]      event_enable_q;
-  logic                               ring_enable_q;
-  logic     [   AxiAddrBits-1:0]      ring_base_q;
-  logic     [               4:0]      ring_size_q;
-  logic     [   RingPtrBits-1:0]      ring_rptr_q;
-  logic     [   RingPtrBits-1:0]      ring_level_q;
+  ctrl_t                                            config_ctrl;
+  logic        [    IrqSources-1:0]                 event_enable;
+  data_t                                            config_read_value;
+  logic                                             config_mapped;
+  logic                                             config_idle_only;
+  logic                                             config_value_ok;
+
+  // Flop tables
+  logic        [     PixelsMax-1:0][          15:0] table_offset;
+  logic        [   WalkEntries-1:0][          15:0] table_walk;
+  logic        [     PixelsMax-1:0][MaxAgeBits-1:0] table_max_age;
+  logic        [              15:0]                 offset_read;
+  logic        [              15:0]                 walk_read;
+  logic        [    MaxAgeBits-1:0]                 max_age_read;
 
   // Interrupts
-  logic     [    IrqSources-1:0]      event_status;
-  logic     [    IrqSources-1:0]      status_clear;
-  logic                               head_valid;
-  irq_vec_t                           head;
-  logic     [QueueCountBits-1:0]      queue_count;
-  logic                               lost;
-  logic                               lost_clear;
-  logic                               pop;
+  logic        [    IrqSources-1:0]                 irq_events;
+  logic        [    IrqSources-1:0]                 event_status;
+  logic        [    IrqSources-1:0]                 status_clear;
+  logic                                             head_valid;
+  irq_vec_t                                         head;
+  logic        [QueueCountBits-1:0]                 queue_count;
+  logic                                             lost;
+  logic                                             lost_clear;
+  logic                                             pop;
+
+  // Self-test
+  logic                                             idle;
+  logic                                             selftest_start;
+  logic                                             selftest_busy;
+  logic                                             selftest_done;
+  logic        [               5:0]                 selftest_pass;
+  logic                                             selftest_event;
+  logic                                             st_maint_valid;
+  maint_req_t                                       st_maint_req;
+  inject_t                                          st_inject;
+  logic                                             st_lg_valid;
+  lg_req_t                                          st_lg_req;
+  lg_inject_t                                       st_lg_inject;
+
+  // Host maintenance and injection
+  logic                                             host_maint_valid;
+  maint_req_t                                       host_maint_req;
+  logic                                             host_maint_busy;
+  inject_t                                          host_inject;
+  lg_inject_t                                       host_lg_inject;
+
+  // Table port, shared by LG reads and the self-test
+  port_state_e                                      port_state_q;
+  logic                                             port_owner_q;
+  logic                                             apb_lg_valid;
+  lg_req_t                                          apb_lg_req;
+  logic                                             port_taken;
+  logic                                             port_answered;
 
   // APB transfer state
-  logic                               setup;
-  logic                               access;
-  logic                               decode;
-  logic                               decoded_q;
-  logic                               done;
-  logic                               write_done;
-  data_t                              prdata_q;
-  logic                               error_q;
-  logic                               idle_check_q;
-  target_e                            target_q;
-  logic     [TableIndexBits-1:0]      index_q;
-  logic                               pop_q;
-  logic                               loss_read_q;
-  logic                               loss_wait_q;
+  logic                                             setup;
+  logic                                             access;
+  logic                                             decode;
+  logic                                             decoded_q;
+  logic                                             done;
+  logic                                             write_done;
+  data_t                                            prdata_q;
+  logic                                             error_q;
+  logic                                             idle_check_q;
+  target_e                                          target_q;
+  logic        [TableIndexBits-1:0]                 index_q;
+  logic                                             pop_q;
+  logic                                             slow_read_q;
+  logic                                             slow_wait_q;
+  logic                                             ctx_read_q;
+  logic                                             ctx_word_q;
+  logic                                             lg_read_q;
+  logic                                             lg_asked_q;
+  logic                                             lg_done_q;
+  logic        [     PixelBits-1:0]                 lg_pixel_q;
+  logic        [               1:0]                 lg_word_q;
 
   // Setup-phase decode
-  addr_t                              addr;
-  logic     [TableIndexBits-1:0]      index;
-  data_t                              read_value;
-  logic                               mapped;
-  logic                               value_ok;
-  logic                               idle_only;
-  target_e                            target;
-  logic     [       SumBits-1:0]      coarse_sum;
-  logic     [       SumBits-1:0]      gap_sum;
-  logic     [       SumBits-1:0]      fine_sum;
-  logic                               coarse_fit;
-  logic                               gap_fit;
-  logic                               fine_fit;
-  logic     [       SeqBits-1:0]      shots_value;
-  data_t                              base_align_mask;
-  data_t                              size_align_mask;
-  logic     [               4:0]      size_value;
-  data_t                              maint_read_value;
-  logic                               maint_mapped;
-  logic                               maint_writable;
-  logic                               maint_idle_only;
-  logic                               maint_value_ok;
+  addr_t                                            addr;
+  logic        [TableIndexBits-1:0]                 index;
+  logic        [     PixelBits-1:0]                 lg_pixel;
+  data_t                                            read_value;
+  data_t                                            ctx_value;
+  logic                                             mapped;
+  logic                                             value_ok;
+  logic                                             idle_only;
+  target_e                                          target;
+  logic                                             lg_read;
+  logic                                             ctx_read;
+  data_t                                            maint_read_value;
+  logic                                             maint_mapped;
+  logic                                             maint_writable;
+  logic                                             maint_idle_only;
+  logic                                             maint_value_ok;
 
   assign addr = {paddr_i[ApbAddrBits-1:2], 2'b00};
   assign index = paddr_i[TableSelectLow-1:2];
-  assign shots_value = pwdata_i[SeqBits-1:0];
-  assign size_value = pwdata_i[4:0];
-  assign base_align_mask = (data_t'(1) << (RecordBytesLog2 + 32'(ring_size_q))) - 1'b1;
-  assign size_align_mask = (data_t'(1) << (RecordBytesLog2 + 32'(size_value))) - 1'b1;
+  assign lg_pixel = paddr_i[LgPixelLow+:PixelBits];
+  // The self-test holds STATUS.IDLE low, so idle-only writes are refused while it runs
+  assign idle = seq_stat_i.idle && !selftest_busy;
 
   // Read data and write target
   always_comb begin
     read_value = '0;
     mapped     = 1'b1;
     target     = WrNone;
+    lg_read    = 1'b0;
+    ctx_read   = 1'b0;
 
     unique case (addr[ApbAddrBits-1:TableSelectLow])
       TableLoss: mapped = 32'(index) < Cfg.Pixels;
@@ -293,155 +280,110 @@ module bmb_regs
 
       TableOffset: begin
         mapped = 32'(index) < Cfg.Pixels;
-        read_value = data_t'(offset_q[index[OffsetIndexBits-1:0]]);
+        read_value = data_t'(offset_read);
         target = WrOffset;
       end
 
       TableWalk: begin
         mapped = 32'(index) < WalkEntries;
-        read_value = data_t'(walk_q[index[WalkIndexBits-1:0]]);
+        read_value = data_t'(walk_read);
         target = WrWalk;
       end
 
+      TableLastGood, TableLastGoodHigh: begin
+        mapped  = 32'(lg_pixel) < Cfg.Pixels;
+        lg_read = 1'b1;
+      end
+
+      TableMaxAge: begin
+        mapped = 32'(index) < Cfg.Pixels;
+        read_value = data_t'(max_age_read);
+        target = WrMaxAge;
+      end
+
+      TableContext: begin
+        mapped   = 32'(index >> 1) < Cfg.Pixels;
+        ctx_read = 1'b1;
+      end
+
       TableRegisters: begin
-        if (addr[ApbAddrBits-1:MaintRegionLow] == MaintRegion) begin
-          read_value = maint_read_value;
-          mapped = maint_mapped;
-          target = maint_writable ? WrMaint : WrNone;
-        end else begin
-          unique case (addr)
-            AddrId: read_value = IdValue;
-            AddrBuild: begin
-              read_value = data_t'({
-                5'(Cfg.CounterBits),
-                4'($clog2(Cfg.FineBins)),
-                4'($clog2(Cfg.CoarseBins)),
-                8'(Cfg.Pixels)
-              });
+        unique case (addr)
+          AddrId: read_value = IdValue;
+          AddrBuild: begin
+            read_value = data_t'({
+              5'(Cfg.CounterBits),
+              4'($clog2(Cfg.FineBins)),
+              4'($clog2(Cfg.CoarseBins)),
+              8'(Cfg.Pixels)
+            });
+          end
+          AddrStatus: begin
+            read_value = data_t'({seq_stat_i.phase, seq_stat_i.cleared, idle});
+            read_value[StatusHaltedBit] = result_stat_i.halted;
+            read_value[StatusSelftestBit] = selftest_busy;
+            read_value[StatusFrameLow+:FrameBits] = seq_stat_i.frame;
+          end
+          AddrTimestamp: read_value = data_t'(seq_stat_i.timestamp);
+          AddrIrqVector: begin
+            if (head_valid) begin
+              read_value = data_t'({head.cls, head.source});
+              read_value[IrqVectorValidBit] = 1'b1;
             end
-            AddrCtrl: begin
-              read_value = data_t'(enable_q);
-              target = WrCtrl;
+          end
+          AddrIrqStatus: begin
+            read_value = data_t'(queue_count);
+            read_value[IrqLostBit] = lost;
+            target = WrIrqStatus;
+          end
+          AddrEventStatus: begin
+            read_value = data_t'(event_status);
+            target = WrEventStatus;
+          end
+          AddrRingWptr: read_value = data_t'(result_stat_i.wptr);
+          AddrRingSent: read_value = result_stat_i.sent;
+          AddrRingDropFull: read_value = result_stat_i.dropped_full;
+          AddrRingDropFifo: read_value = result_stat_i.dropped_fifo;
+          AddrRingDropAge: read_value = result_stat_i.dropped_age;
+          AddrRingErrAddr: read_value = result_stat_i.error_addr;
+          AddrRingErrCause: read_value = data_t'(result_stat_i.error_cause);
+          AddrRejParity: read_value = ingress_stat_i.rej_parity;
+          AddrRejPixel: read_value = ingress_stat_i.rej_pixel;
+          AddrRejWindow: read_value = ingress_stat_i.rej_window;
+          AddrRejPhase: read_value = ingress_stat_i.rej_phase;
+          AddrRejFine: read_value = ingress_stat_i.rej_fine;
+          AddrAccepted: read_value = ingress_stat_i.accepted;
+          AddrDropped: read_value = ingress_stat_i.dropped;
+          AddrMarkerParity: read_value = ingress_stat_i.marker_parity;
+          AddrShotsLost: read_value = ingress_stat_i.shots_lost;
+          AddrFrames: read_value = seq_stat_i.frames;
+          AddrDegradedFrames: read_value = seq_stat_i.degraded_frames;
+          AddrTurnaround: read_value = seq_stat_i.turnaround;
+          AddrDeadlineMisses: read_value = seq_stat_i.deadline_misses;
+          AddrEccCorrected: read_value = accum_stat_i.corrected;
+          AddrEccUncorrectable: read_value = accum_stat_i.uncorrectable;
+          AddrWatchdogs: read_value = seq_stat_i.watchdogs;
+          AddrTableUpdates: read_value = result_stat_i.table_updates;
+          AddrTableCorrected: read_value = result_stat_i.table_corrected;
+          AddrTableUncorrectable: read_value = result_stat_i.table_uncorrectable;
+          AddrSweeps: read_value = result_stat_i.sweeps;
+          AddrSweepMarked: read_value = result_stat_i.sweep_marked;
+          AddrSelftestCtrl: target = WrSelftest;
+          AddrSelftestStatus: begin
+            read_value = data_t'({selftest_done, selftest_busy});
+            read_value[SelftestPassLow+:6] = selftest_pass;
+          end
+          // Configuration, error log, maintenance and injection
+          default: begin
+            if (config_mapped) begin
+              read_value = config_read_value;
+              target = WrConfig;
+            end else begin
+              read_value = maint_read_value;
+              mapped = maint_mapped;
+              target = maint_writable ? WrMaint : WrNone;
             end
-            AddrStatus: begin
-              read_value = data_t'({seq_stat_i.phase, seq_stat_i.cleared, seq_stat_i.idle});
-              read_value[StatusHaltedBit] = result_stat_i.halted;
-              read_value[StatusFrameLow+:FrameBits] = seq_stat_i.frame;
-            end
-            AddrCoarseShots: begin
-              read_value = data_t'(coarse_shots_q);
-              target = WrCoarseShots;
-            end
-            AddrGapShots: begin
-              read_value = data_t'(gap_shots_q);
-              target = WrGapShots;
-            end
-            AddrFineShots: begin
-              read_value = data_t'(fine_shots_q);
-              target = WrFineShots;
-            end
-            AddrWindowTicks: begin
-              read_value = data_t'(window_ticks_q);
-              target = WrWindowTicks;
-            end
-            AddrSeqLimit: begin
-              read_value = data_t'(seq_limit_q);
-              target = WrSeqLimit;
-            end
-            AddrMarkerTimeout: begin
-              read_value = data_t'(marker_timeout_q);
-              target = WrMarkerTimeout;
-            end
-            AddrTsPrescale: begin
-              read_value = data_t'(ts_prescale_q);
-              target = WrTsPrescale;
-            end
-            AddrTimestamp: read_value = data_t'(seq_stat_i.timestamp);
-            AddrWatchdog: begin
-              read_value = data_t'(watchdog_q);
-              target = WrWatchdog;
-            end
-            AddrPeakK: begin
-              read_value = data_t'(peak_k_q);
-              target = WrPeakK;
-            end
-            AddrPulseTaps: begin
-              read_value = data_t'(taps_q);
-              target = WrPulseTaps;
-            end
-            AddrFineK: begin
-              read_value = data_t'(fine_k_q);
-              target = WrFineK;
-            end
-            AddrFineScale: begin
-              read_value = data_t'(fine_scale_q);
-              target = WrFineScale;
-            end
-            AddrFineSpan: begin
-              read_value = data_t'(fine_span_q);
-              target = WrFineSpan;
-            end
-            AddrIrqVector: begin
-              if (head_valid) begin
-                read_value = data_t'({head.cls, head.source});
-                read_value[IrqVectorValidBit] = 1'b1;
-              end
-            end
-            AddrIrqStatus: begin
-              read_value = data_t'(queue_count);
-              read_value[IrqLostBit] = lost;
-              target = WrIrqStatus;
-            end
-            AddrEventStatus: begin
-              read_value = data_t'(event_status);
-              target = WrEventStatus;
-            end
-            AddrEventEnable: begin
-              read_value = data_t'(event_enable_q);
-              target = WrEventEnable;
-            end
-            AddrRingBase: begin
-              read_value = ring_base_q;
-              target = WrRingBase;
-            end
-            AddrRingSize: begin
-              read_value = data_t'(ring_size_q);
-              target = WrRingSize;
-            end
-            AddrRingCtrl: begin
-              read_value = data_t'(ring_enable_q);
-              target = WrRingCtrl;
-            end
-            AddrRingWptr: read_value = data_t'(result_stat_i.wptr);
-            AddrRingRptr: begin
-              read_value = data_t'(ring_rptr_q);
-              target = WrRingRptr;
-            end
-            AddrRingLevel: begin
-              read_value = data_t'(ring_level_q);
-              target = WrRingLevel;
-            end
-            AddrRingSent: read_value = result_stat_i.sent;
-            AddrRingDropFull: read_value = result_stat_i.dropped_full;
-            AddrRingDropFifo: read_value = result_stat_i.dropped_fifo;
-            AddrRejParity: read_value = ingress_stat_i.rej_parity;
-            AddrRejPixel: read_value = ingress_stat_i.rej_pixel;
-            AddrRejWindow: read_value = ingress_stat_i.rej_window;
-            AddrRejPhase: read_value = ingress_stat_i.rej_phase;
-            AddrRejFine: read_value = ingress_stat_i.rej_fine;
-            AddrAccepted: read_value = ingress_stat_i.accepted;
-            AddrDropped: read_value = ingress_stat_i.dropped;
-            AddrMarkerParity: read_value = ingress_stat_i.marker_parity;
-            AddrShotsLost: read_value = ingress_stat_i.shots_lost;
-            AddrFrames: read_value = seq_stat_i.frames;
-            AddrDegradedFrames: read_value = seq_stat_i.degraded_frames;
-            AddrTurnaround: read_value = seq_stat_i.turnaround;
-            AddrDeadlineMisses: read_value = seq_stat_i.deadline_misses;
-            AddrEccCorrected: read_value = accum_stat_i.corrected;
-            AddrEccUncorrectable: read_value = accum_stat_i.uncorrectable;
-            default: mapped = 1'b0;
-          endcase
-        end
+          end
+        endcase
       end
 
       default: mapped = 1'b0;
@@ -449,39 +391,24 @@ module bmb_regs
 
     if (!mapped) begin
       read_value = '0;
+      lg_read    = 1'b0;
+      ctx_read   = 1'b0;
     end
   end
 
-  // Write checks. Each shot count gets its own sum with the written value in its place, so
-  // the address decode only selects a finished compare.
-  assign coarse_sum = SumBits'(shots_value) + SumBits'(gap_shots_q) + SumBits'(fine_shots_q);
-  assign gap_sum = SumBits'(coarse_shots_q) + SumBits'(shots_value) + SumBits'(fine_shots_q);
-  assign fine_sum = SumBits'(coarse_shots_q) + SumBits'(gap_shots_q) + SumBits'(shots_value);
-  assign coarse_fit = 32'(coarse_sum) < ShotsLimit;
-  assign gap_fit = 32'(gap_sum) < ShotsLimit;
-  assign fine_fit = 32'(fine_sum) < ShotsLimit;
-
+  // Write checks
   always_comb begin
     value_ok = 1'b1;
     unique case (target)
-      WrCoarseShots: value_ok = (shots_value != '0) && coarse_fit;
-      WrGapShots: value_ok = (shots_value != '0) && gap_fit;
-      WrFineShots: value_ok = (shots_value != '0) && fine_fit;
-      WrWindowTicks: value_ok = 32'(pwdata_i[TimeBits:0]) <= WindowTicksMax;
-      WrFineSpan: value_ok = (pwdata_i[3:0] != '0) && (32'(pwdata_i[3:0]) <= FineSpanMax);
-      WrRingBase: value_ok = !ring_enable_q && ((pwdata_i & base_align_mask) == '0);
-      WrRingSize: begin
-        value_ok = !ring_enable_q && (32'(size_value) >= RingSizeMin)
-            && (32'(size_value) <= RingSizeMax) && ((ring_base_q & size_align_mask) == '0);
-      end
+      WrConfig: value_ok = config_value_ok;
       WrMaint: value_ok = maint_value_ok;
+      WrSelftest: value_ok = !(pwdata_i[0] && config_ctrl.enable);
       default: ;
     endcase
   end
 
-  assign idle_only = (target inside {WrCoarseShots, WrGapShots, WrFineShots, WrWindowTicks,
-      WrPeakK, WrPulseTaps, WrFineK, WrFineScale, WrFineSpan, WrOffset, WrWalk})
-      || ((target == WrMaint) && maint_idle_only);
+  assign idle_only = (target inside {WrOffset, WrWalk, WrSelftest})
+      || ((target == WrConfig) && config_idle_only) || ((target == WrMaint) && maint_idle_only);
 
   // APB transfer
   assign setup = psel_i && !penable_i;
@@ -502,8 +429,15 @@ module bmb_regs
       target_q     <= WrNone;
       index_q      <= '0;
       pop_q        <= 1'b0;
-      loss_read_q  <= 1'b0;
-      loss_wait_q  <= 1'b0;
+      slow_read_q  <= 1'b0;
+      slow_wait_q  <= 1'b0;
+      ctx_read_q   <= 1'b0;
+      ctx_word_q   <= 1'b0;
+      lg_read_q    <= 1'b0;
+      lg_asked_q   <= 1'b0;
+      lg_done_q    <= 1'b0;
+      lg_pixel_q   <= '0;
+      lg_word_q    <= '0;
     end else begin
       if (decode) begin
         decoded_q <= 1'b1;
@@ -513,106 +447,143 @@ module bmb_regs
         target_q <= (pwrite_i && mapped) ? target : WrNone;
         index_q <= index;
         pop_q <= !pwrite_i && (addr == AddrIrqVector) && head_valid;
-        loss_read_q <= !pwrite_i && (addr[ApbAddrBits-1:TableSelectLow] == TableLoss);
-        loss_wait_q <= 1'b0;
+        slow_read_q <= !pwrite_i && mapped
+            && ((addr[ApbAddrBits-1:TableSelectLow] == TableLoss) || ctx_read);
+        slow_wait_q <= 1'b0;
+        ctx_read_q <= ctx_read;
+        ctx_word_q <= index[0];
+        lg_read_q <= !pwrite_i && lg_read;
+        lg_asked_q <= 1'b0;
+        lg_done_q <= 1'b0;
+        lg_pixel_q <= lg_pixel;
+        lg_word_q <= paddr_i[3:2];
       end else if (done) begin
         decoded_q    <= 1'b0;
         error_q      <= 1'b0;
         idle_check_q <= 1'b0;
         target_q     <= WrNone;
         pop_q        <= 1'b0;
-        loss_read_q  <= 1'b0;
-        loss_wait_q  <= 1'b0;
-      end else if (access && loss_read_q) begin
-        // First access cycle of a LOSS read: the count of the pixel presented since setup
-        prdata_q    <= data_t'(loss_rd_count_i);
-        loss_wait_q <= 1'b1;
+        slow_read_q  <= 1'b0;
+        slow_wait_q  <= 1'b0;
+        ctx_read_q   <= 1'b0;
+        lg_read_q    <= 1'b0;
+        lg_asked_q   <= 1'b0;
+        lg_done_q    <= 1'b0;
+      end else if (access) begin
+        // First access cycle of a LOSS or CONTEXT read: the entry presented since setup
+        if (slow_read_q && !slow_wait_q) begin
+          prdata_q    <= ctx_read_q ? ctx_value : data_t'(loss_rd_count_i);
+          slow_wait_q <= 1'b1;
+        end
+        if (apb_lg_valid && port_taken) begin
+          lg_asked_q <= 1'b1;
+        end
+        if (port_answered && (port_owner_q == PortHost)) begin
+          prdata_q  <= lg_rsp_i.data;
+          lg_done_q <= 1'b1;
+        end
       end
     end
   end
 
-  assign pready_o = decoded_q && !(loss_read_q && !loss_wait_q);
-  assign pslverr_o = error_q || (idle_check_q && !seq_stat_i.idle);
+  assign pready_o = decoded_q && !(slow_read_q && !slow_wait_q) && !(lg_read_q && !lg_done_q);
+  assign pslverr_o = error_q || (idle_check_q && !idle);
   assign prdata_o = prdata_q;
 
   assign win_pixel_o = paddr_i[TableSelectLow-1:3];
   assign loss_rd_pixel_o = paddr_i[PixelBits+1:2];
+  assign ctx_rd_pixel_o = paddr_i[PixelBits+2:3];
 
-  // Configuration writes
+  always_comb begin
+    ctx_value = '0;
+    if (ctx_word_q) begin
+      ctx_value = data_t'({ctx_rd_i.saturated, ctx_rd_i.cause, ctx_rd_i.tag, ctx_rd_i.win_valid});
+    end else begin
+      ctx_value = data_t'(ctx_rd_i.ambient);
+    end
+  end
+
+  // Table port. One request is open at a time, and its owner keeps it until the response.
+  assign apb_lg_valid = access && decoded_q && lg_read_q && !lg_asked_q;
+
+  always_comb begin
+    apb_lg_req       = '0;
+    apb_lg_req.op    = LgRead;
+    apb_lg_req.pixel = lg_pixel_q;
+    apb_lg_req.word  = lg_word_q;
+  end
+
+  assign port_taken = (port_state_q == PortPresent) && lg_req_ready_i;
+  assign port_answered = lg_rsp_valid_i && (port_taken || (port_state_q == PortWait));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enable_q         <= 1'b0;
-      coarse_shots_q   <= CoarseShotsReset;
-      gap_shots_q      <= GapShotsReset;
-      fine_shots_q     <= FineShotsReset;
-      window_ticks_q   <= WindowTicksReset;
-      seq_limit_q      <= SeqLimitReset;
-      marker_timeout_q <= '0;
-      ts_prescale_q    <= TsPrescaleReset;
-      watchdog_q       <= WatchdogReset;
-      peak_k_q         <= PeakKReset;
-      taps_q           <= TapsReset;
-      fine_k_q         <= FineKReset;
-      fine_scale_q     <= FineScaleReset;
-      fine_span_q      <= FineSpanReset;
-      event_enable_q   <= EventEnableReset;
-      ring_enable_q    <= 1'b0;
-      ring_base_q      <= '0;
-      ring_size_q      <= RingSizeReset;
-      ring_rptr_q      <= '0;
-      ring_level_q     <= '0;
-    end else if (write_done) begin
-      unique case (target_q)
-        WrCtrl: enable_q <= pwdata_i[0];
-        WrCoarseShots: coarse_shots_q <= pwdata_i[SeqBits-1:0];
-        WrGapShots: gap_shots_q <= pwdata_i[SeqBits-1:0];
-        WrFineShots: fine_shots_q <= pwdata_i[SeqBits-1:0];
-        WrWindowTicks: window_ticks_q <= pwdata_i[TimeBits:0];
-        WrSeqLimit: seq_limit_q <= pwdata_i[SeqBits-1:0];
-        WrMarkerTimeout: marker_timeout_q <= pwdata_i[23:0];
-        WrTsPrescale: ts_prescale_q <= pwdata_i[15:0];
-        WrWatchdog: watchdog_q <= pwdata_i[23:0];
-        WrPeakK: peak_k_q <= pwdata_i[7:0];
-        WrPulseTaps: taps_q <= pwdata_i;
-        WrFineK: fine_k_q <= pwdata_i[7:0];
-        WrFineScale: fine_scale_q <= pwdata_i[15:0];
-        WrFineSpan: fine_span_q <= pwdata_i[3:0];
-        WrEventEnable: event_enable_q <= pwdata_i[IrqSources-1:0];
-        WrRingBase: ring_base_q <= pwdata_i;
-        WrRingSize: ring_size_q <= pwdata_i[4:0];
-        WrRingCtrl: begin
-          ring_enable_q <= pwdata_i[0];
-          if (pwdata_i[0] && !ring_enable_q) begin
-            ring_rptr_q <= '0;
+      port_state_q <= PortFree;
+      port_owner_q <= PortHost;
+    end else begin
+      unique case (port_state_q)
+        PortFree: begin
+          if (apb_lg_valid) begin
+            port_owner_q <= PortHost;
+            port_state_q <= PortPresent;
+          end else if (st_lg_valid) begin
+            port_owner_q <= PortSelftest;
+            port_state_q <= PortPresent;
           end
         end
-        WrRingRptr: ring_rptr_q <= pwdata_i[RingPtrBits-1:0];
-        WrRingLevel: ring_level_q <= pwdata_i[RingPtrBits-1:0];
-        default: ;
+        PortPresent: begin
+          if (port_taken) begin
+            port_state_q <= lg_rsp_valid_i ? PortFree : PortWait;
+          end
+        end
+        PortWait: begin
+          if (lg_rsp_valid_i) begin
+            port_state_q <= PortFree;
+          end
+        end
+        default: port_state_q <= PortFree;
       endcase
     end
   end
 
-  // Calibration tables
-  for (genvar pixel = 0; pixel < Cfg.Pixels; pixel++) begin : gen_offset
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        offset_q[pixel] <= '0;
-      end else if (write_done && (target_q == WrOffset) && (32'(index_q) == pixel)) begin
-        offset_q[pixel] <= pwdata_i[TableWordBits-1:0];
-      end
-    end
-  end
+  assign lg_req_valid_o = port_state_q == PortPresent;
+  assign lg_req_o = (port_owner_q == PortSelftest) ? st_lg_req : apb_lg_req;
 
-  for (genvar entry = 0; entry < WalkEntries; entry++) begin : gen_walk
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        walk_q[entry] <= '0;
-      end else if (write_done && (target_q == WrWalk) && (32'(index_q) == entry)) begin
-        walk_q[entry] <= pwdata_i[TableWordBits-1:0];
-      end
-    end
-  end
+  // Configuration registers
+  bmb_regs_config u_config (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .addr_i         (addr),
+      .wdata_i        (pwdata_i),
+      .write_i        (write_done && (target_q == WrConfig)),
+      .selftest_busy_i(selftest_busy),
+      .read_value_o   (config_read_value),
+      .mapped_o       (config_mapped),
+      .idle_only_o    (config_idle_only),
+      .value_ok_o     (config_value_ok),
+      .event_enable_o (event_enable),
+      .ctrl_o         (config_ctrl)
+  );
+
+  // Calibration tables and maximum ages
+  bmb_regs_tables #(
+      .Cfg(Cfg)
+  ) u_tables (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .read_index_i   (index[PixelBits-1:0]),
+      .offset_read_o  (offset_read),
+      .walk_read_o    (walk_read),
+      .max_age_read_o (max_age_read),
+      .offset_write_i (write_done && (target_q == WrOffset)),
+      .walk_write_i   (write_done && (target_q == WrWalk)),
+      .max_age_write_i(write_done && (target_q == WrMaxAge)),
+      .write_index_i  (index_q),
+      .wdata_i        (pwdata_i[15:0]),
+      .offset_o       (table_offset),
+      .walk_o         (table_walk),
+      .max_age_o      (table_max_age)
+  );
 
   // Error log, maintenance and injection
   bmb_regs_maint #(
@@ -624,24 +595,75 @@ module bmb_regs
       .addr_i           (addr),
       .wdata_i          (pwdata_i),
       .write_i          (write_done && (target_q == WrMaint)),
+      .read_i           (decode && !pwrite_i),
       .read_value_o     (maint_read_value),
       .mapped_o         (maint_mapped),
       .writable_o       (maint_writable),
       .idle_only_o      (maint_idle_only),
       .value_ok_o       (maint_value_ok),
       .frame_i          (seq_stat_i.frame),
-      .maint_valid_o    (maint_valid_o),
-      .maint_req_o      (maint_req_o),
+      .selftest_busy_i  (selftest_busy),
+      .maint_busy_o     (host_maint_busy),
+      .maint_valid_o    (host_maint_valid),
+      .maint_req_o      (host_maint_req),
       .maint_ready_i    (maint_ready_i),
       .maint_rsp_valid_i(maint_rsp_valid_i),
       .maint_rsp_i      (maint_rsp_i),
-      .inject_o         (inject_o),
-      .inject_done_i    (inject_done_i),
+      .inject_o         (host_inject),
+      .inject_done_i    (inject_done_i && !selftest_busy),
       .ecc_valid_i      (ecc_valid_i),
-      .ecc_i            (ecc_i)
+      .ecc_i            (ecc_i),
+      .lg_inject_o      (host_lg_inject),
+      .lg_inject_done_i (lg_inject_done_i && !selftest_busy)
   );
 
+  // Self-test. It takes the maintenance port once a host request has finished, and the
+  // injection controls for as long as it runs.
+  assign selftest_start = write_done && (target_q == WrSelftest) && pwdata_i[0];
+
+  bmb_selftest #(
+      .Cfg        (Cfg),
+      .maint_req_t(maint_req_t),
+      .maint_rsp_t(maint_rsp_t),
+      .lg_req_t   (lg_req_t),
+      .lg_rsp_t   (lg_rsp_t)
+  ) u_selftest (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (selftest_start),
+      .host_maint_busy_i(host_maint_busy),
+      .timestamp_i      (seq_stat_i.timestamp),
+      .busy_o           (selftest_busy),
+      .done_o           (selftest_done),
+      .pass_o           (selftest_pass),
+      .event_o          (selftest_event),
+      .maint_valid_o    (st_maint_valid),
+      .maint_req_o      (st_maint_req),
+      .maint_ready_i    (maint_ready_i && !host_maint_busy),
+      .maint_rsp_valid_i(maint_rsp_valid_i && !host_maint_busy),
+      .maint_rsp_i      (maint_rsp_i),
+      .inject_o         (st_inject),
+      .inject_done_i    (inject_done_i && selftest_busy),
+      .lg_req_valid_o   (st_lg_valid),
+      .lg_req_o         (st_lg_req),
+      .lg_req_ready_i   (port_taken && (port_owner_q == PortSelftest)),
+      .lg_rsp_valid_i   (port_answered && (port_owner_q == PortSelftest)),
+      .lg_rsp_i         (lg_rsp_i),
+      .lg_inject_o      (st_lg_inject),
+      .lg_inject_done_i (lg_inject_done_i && selftest_busy)
+  );
+
+  assign maint_valid_o = host_maint_busy ? host_maint_valid : st_maint_valid;
+  assign maint_req_o = host_maint_busy ? host_maint_req : st_maint_req;
+  assign inject_o = selftest_busy ? st_inject : host_inject;
+  assign lg_inject_o = selftest_busy ? st_lg_inject : host_lg_inject;
+
   // Interrupts
+  always_comb begin
+    irq_events = irq_event_i;
+    irq_events[SrcSelfTest] = irq_event_i[SrcSelfTest] || selftest_event;
+  end
+
   assign status_clear = (write_done && (target_q == WrEventStatus)) ? pwdata_i[IrqSources-1:0] : '0;
   assign lost_clear = write_done && (target_q == WrIrqStatus) && pwdata_i[IrqLostBit];
   assign pop = done && pop_q;
@@ -649,8 +671,8 @@ module bmb_regs
   bmb_irq_queue u_irq_queue (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .event_i       (irq_event_i),
-      .enable_i      (event_enable_q),
+      .event_i       (irq_events),
+      .enable_i      (event_enable),
       .status_clear_i(status_clear),
       .status_o      (event_status),
       .pop_i         (pop),
@@ -664,39 +686,11 @@ module bmb_regs
 
   // Runtime configuration
   always_comb begin
-    ctrl_o                 = '0;
-    ctrl_o.enable          = enable_q;
-    ctrl_o.coarse_shots    = coarse_shots_q;
-    ctrl_o.gap_shots       = gap_shots_q;
-    ctrl_o.fine_shots      = fine_shots_q;
-    ctrl_o.window_ticks    = window_ticks_q;
-    ctrl_o.seq_limit       = seq_limit_q;
-    ctrl_o.marker_timeout  = marker_timeout_q;
-    ctrl_o.ts_prescale     = ts_prescale_q;
-    ctrl_o.peak_k          = peak_k_q;
-    ctrl_o.taps            = taps_q;
-    ctrl_o.fine_k          = fine_k_q;
-    ctrl_o.fine_scale      = fine_scale_q;
-    ctrl_o.fine_span       = fine_span_q;
-    ctrl_o.watchdog_cycles = watchdog_q;
-    for (int unsigned pixel = 0; pixel < Cfg.Pixels; pixel++) begin
-      ctrl_o.offset[pixel] = offset_q[pixel];
-    end
-    for (int unsigned entry = 0; entry < WalkEntries; entry++) begin
-      ctrl_o.walk[entry] = walk_q[entry];
-    end
-    ctrl_o.ring_enable   = ring_enable_q;
-    ctrl_o.ring_base     = ring_base_q;
-    ctrl_o.ring_log2size = ring_size_q;
-    ctrl_o.ring_rptr     = ring_rptr_q;
-    ctrl_o.ring_level    = ring_level_q;
+    ctrl_o         = config_ctrl;
+    ctrl_o.offset  = table_offset;
+    ctrl_o.walk    = table_walk;
+    ctrl_o.max_age = table_max_age;
   end
-
-  // Not built yet: context window, last-good table and its injection
-  assign ctx_rd_pixel_o = '0;
-  assign lg_req_valid_o = 1'b0;
-  assign lg_req_o = '0;
-  assign lg_inject_o = '0;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -704,7 +698,7 @@ module bmb_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> $past(psel_i));
   assert property (@(posedge clk_i) disable iff (!rst_ni) access && !decoded_q |=> decoded_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      access && decoded_q && !pready_o |=> pready_o);
+      access && decoded_q && !pready_o && !lg_read_q |=> pready_o);
   // One completion per transfer, so a write takes effect once
   assert property (@(posedge clk_i) disable iff (!rst_ni) done |=> !done);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
@@ -714,16 +708,18 @@ module bmb_regs
   ) && !$isunknown(
       irq_o
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ring_enable_q |-> (ring_base_q & base_align_mask) == '0);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(ring_size_q) >= RingSizeMin && 32'(ring_size_q) <= RingSizeMax);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(coarse_shots_q) + 32'(gap_shots_q) + 32'(fine_shots_q) < ShotsLimit);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(window_ticks_q) <= WindowTicksMax && fine_span_q != '0
-      && 32'(fine_span_q) <= FineSpanMax);
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> prdata_o[IrqVectorValidBit]);
+  // Table port handshake and ownership
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lg_req_valid_o && !lg_req_ready_i |=> lg_req_valid_o && $stable(
+      lg_req_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lg_rsp_valid_i |-> port_state_q != PortFree);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lg_read_q && !lg_done_q |-> !done);
+  // The self-test never runs beside a frame or a host maintenance request
+  assert property (@(posedge clk_i) disable iff (!rst_ni) selftest_busy |-> !config_ctrl.enable);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(host_maint_valid && st_maint_valid));
 `endif
 
 endmodule

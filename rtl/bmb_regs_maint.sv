@@ -1,8 +1,10 @@
-// Error log, maintenance and injection registers (0x180 to 0x1FF) of the register unit, which
-// passes word addresses with bits 1:0 cleared. The error log keeps the first ECC event since
-// it was cleared, and an uncorrectable or address event replaces a logged corrected one. A
-// maintenance request is held on maint_valid_o until accepted and is busy until its response,
-// which for a read also loads the data and check registers.
+// Error log, maintenance and injection registers of the register unit (0x180 to 0x1FF and
+// the table injection at 0x210), which passes word addresses with bits 1:0 cleared. The error
+// log keeps the first ECC event since it was cleared, and an uncorrectable or address event
+// replaces a logged corrected one. A read of ERRLOG_KIND copies the log into a snapshot that
+// the other ERRLOG registers read. A maintenance request is held on maint_valid_o until
+// accepted and is busy until its response, which for a read also loads the data and check
+// registers.
 module bmb_regs_maint
   import bmb_pkg::*;
 #(
@@ -14,12 +16,15 @@ module bmb_regs_maint
     input  logic       [ApbAddrBits-1:0] addr_i,
     input  logic       [ApbDataBits-1:0] wdata_i,
     input  logic                         write_i,
+    input  logic                         read_i,
     output logic       [ApbDataBits-1:0] read_value_o,
     output logic                         mapped_o,
     output logic                         writable_o,
     output logic                         idle_only_o,
     output logic                         value_ok_o,
     input  logic       [  FrameBits-1:0] frame_i,
+    input  logic                         selftest_busy_i,
+    output logic                         maint_busy_o,
     output logic                         maint_valid_o,
     output maint_req_t                   maint_req_o,
     input  logic                         maint_ready_i,
@@ -28,7 +33,9 @@ module bmb_regs_maint
     output inject_t                      inject_o,
     input  logic                         inject_done_i,
     input  logic                         ecc_valid_i,
-    input  ecc_evt_t                     ecc_i
+    input  ecc_evt_t                     ecc_i,
+    output lg_inject_t                   lg_inject_o,
+    input  logic                         lg_inject_done_i
 );
 
   typedef logic [ApbAddrBits-1:0] addr_t;
@@ -53,6 +60,10 @@ module bmb_regs_maint
   localparam addr_t AddrInjectFlip = 16'h01E8;
   localparam addr_t AddrInjectFlipHigh = 16'h01EC;
   localparam addr_t AddrInjectFold = 16'h01F0;
+  localparam addr_t AddrLgInjectCtrl = 16'h0210;
+  localparam addr_t AddrLgInjectFlip = 16'h0214;
+  localparam addr_t AddrLgInjectFlipHigh = 16'h0218;
+  localparam addr_t AddrLgInjectFold = 16'h021C;
 
   localparam int unsigned MaintGoBit = 0;
   localparam int unsigned MaintWriteBit = 1;
@@ -64,46 +75,68 @@ module bmb_regs_maint
   localparam int unsigned FlipHighBits = MacroWidth - DataWordBits;
   localparam int unsigned FoldBits = RowMaxBits + BankBits;
   localparam int unsigned CheckWordBits = MaintSlicesMax * 8;
+  localparam int unsigned LgInjectPixelLow = 8;
 
-  addr_t                               addr;
+  addr_t                                addr;
 
   // Error log
-  ecc_kind_e                           log_kind_q;
-  logic      [               1:0]      log_slice_q;
-  logic                                log_half_q;
-  logic      [      BankBits-1:0]      log_bank_q;
-  logic      [    RowMaxBits-1:0]      log_row_q;
-  logic      [               7:0]      log_syndrome_q;
-  logic      [     PixelBits-1:0]      log_pixel_q;
-  logic      [     FrameBits-1:0]      log_frame_q;
-  logic                                log_clear;
-  ecc_kind_e                           log_kind_base;
-  logic                                log_take;
+  ecc_kind_e                            log_kind_q;
+  logic      [                1:0]      log_slice_q;
+  logic                                 log_half_q;
+  logic      [       BankBits-1:0]      log_bank_q;
+  logic      [     RowMaxBits-1:0]      log_row_q;
+  logic      [                7:0]      log_syndrome_q;
+  logic      [      PixelBits-1:0]      log_pixel_q;
+  logic      [      FrameBits-1:0]      log_frame_q;
+  logic                                 log_clear;
+  ecc_kind_e                            log_kind_base;
+  logic                                 log_take;
+
+  // Error log snapshot
+  logic                                 snap_valid_q;
+  logic      [       BankBits-1:0]      snap_bank_q;
+  logic      [     RowMaxBits-1:0]      snap_row_q;
+  logic      [                7:0]      snap_syndrome_q;
+  logic      [      PixelBits-1:0]      snap_pixel_q;
+  logic      [      FrameBits-1:0]      snap_frame_q;
+  data_t                                snap_bank;
+  data_t                                snap_row;
+  data_t                                snap_syndrome;
+  data_t                                snap_pixel;
+  data_t                                snap_frame;
 
   // Maintenance
-  logic                                maint_valid_q;
-  logic                                maint_busy_q;
-  logic                                maint_read_q;
-  logic                                maint_done_q;
-  logic                                maint_write_q;
-  logic                                maint_raw_q;
-  logic      [      BankBits-1:0]      maint_bank_q;
-  logic      [    RowMaxBits-1:0]      maint_row_q;
-  logic      [ MaintDataBits-1:0]      maint_data_q;
-  logic      [MaintSlicesMax-1:0][7:0] maint_check_q;
-  logic      [MaintSlicesMax-1:0][7:0] maint_syndrome_q;
-  logic      [MaintSlicesMax-1:0]      maint_corrected_q;
-  logic      [MaintSlicesMax-1:0]      maint_uncorrectable_q;
-  logic      [MaintSlicesMax-1:0]      maint_address_q;
+  logic                                 maint_valid_q;
+  logic                                 maint_busy_q;
+  logic                                 maint_read_q;
+  logic                                 maint_done_q;
+  logic                                 maint_write_q;
+  logic                                 maint_raw_q;
+  logic      [       BankBits-1:0]      maint_bank_q;
+  logic      [     RowMaxBits-1:0]      maint_row_q;
+  logic      [  MaintDataBits-1:0]      maint_data_q;
+  logic      [ MaintSlicesMax-1:0][7:0] maint_check_q;
+  logic      [ MaintSlicesMax-1:0][7:0] maint_syndrome_q;
+  logic      [ MaintSlicesMax-1:0]      maint_corrected_q;
+  logic      [ MaintSlicesMax-1:0]      maint_uncorrectable_q;
+  logic      [ MaintSlicesMax-1:0]      maint_address_q;
 
   // Injection
-  logic                                inject_arm_q;
-  logic                                inject_rearm_q;
-  logic      [               1:0]      inject_slice_q;
-  logic      [      BankBits-1:0]      inject_bank_q;
-  logic      [    RowMaxBits-1:0]      inject_row_q;
-  logic      [    MacroWidth-1:0]      inject_flip_q;
-  logic      [      FoldBits-1:0]      inject_fold_q;
+  logic                                 inject_arm_q;
+  logic                                 inject_rearm_q;
+  logic      [                1:0]      inject_slice_q;
+  logic      [       BankBits-1:0]      inject_bank_q;
+  logic      [     RowMaxBits-1:0]      inject_row_q;
+  logic      [     MacroWidth-1:0]      inject_flip_q;
+  logic      [       FoldBits-1:0]      inject_fold_q;
+
+  // Table injection
+  logic                                 lg_arm_q;
+  logic                                 lg_rearm_q;
+  logic      [                1:0]      lg_slice_q;
+  logic      [      PixelBits-1:0]      lg_pixel_q;
+  logic      [SmallMacroWidth-1:0]      lg_flip_q;
+  logic      [     LgFoldBits-1:0]      lg_fold_q;
 
   assign addr = addr_i;
 
@@ -120,11 +153,11 @@ module bmb_regs_maint
         read_value_o = data_t'({log_half_q, log_slice_q, log_kind_q});
         writable_o   = 1'b1;
       end
-      AddrErrlogBank: read_value_o = data_t'(log_bank_q);
-      AddrErrlogRow: read_value_o = data_t'(log_row_q);
-      AddrErrlogSyndrome: read_value_o = data_t'(log_syndrome_q);
-      AddrErrlogPixel: read_value_o = data_t'(log_pixel_q);
-      AddrErrlogFrame: read_value_o = data_t'(log_frame_q);
+      AddrErrlogBank: read_value_o = snap_bank;
+      AddrErrlogRow: read_value_o = snap_row;
+      AddrErrlogSyndrome: read_value_o = snap_syndrome;
+      AddrErrlogPixel: read_value_o = snap_pixel;
+      AddrErrlogFrame: read_value_o = snap_frame;
 
       AddrMaintCtrl: read_value_o = data_t'({maint_raw_q, maint_write_q, 1'b0});
       AddrMaintAddr: begin
@@ -173,15 +206,35 @@ module bmb_regs_maint
         writable_o   = 1'b1;
       end
 
+      AddrLgInjectCtrl: begin
+        read_value_o = data_t'(lg_arm_q || lg_rearm_q);
+        read_value_o[InjectSliceLow+:2] = lg_slice_q;
+        read_value_o[LgInjectPixelLow+:PixelBits] = lg_pixel_q;
+        writable_o = 1'b1;
+      end
+      AddrLgInjectFlip: begin
+        read_value_o = lg_flip_q[0+:DataWordBits];
+        writable_o   = 1'b1;
+      end
+      AddrLgInjectFlipHigh: begin
+        read_value_o = lg_flip_q[DataWordBits+:DataWordBits];
+        writable_o   = 1'b1;
+      end
+      AddrLgInjectFold: begin
+        read_value_o = data_t'(lg_fold_q);
+        writable_o   = 1'b1;
+      end
+
       default: mapped_o = 1'b0;
     endcase
 
-    // Maintenance registers are written only while idle and never while a request is open
+    // Maintenance registers are written only while idle and never while a request of the
+    // host or the self-test is open
     if (addr inside {AddrMaintCtrl, AddrMaintAddr, AddrMaintData0, AddrMaintData1, AddrMaintData2,
         AddrMaintCheck}) begin
       writable_o  = 1'b1;
       idle_only_o = 1'b1;
-      value_ok_o  = !maint_busy_q;
+      value_ok_o  = !maint_busy_q && !selftest_busy_i;
     end
   end
 
@@ -222,6 +275,33 @@ module bmb_regs_maint
       log_frame_q    <= '0;
     end
   end
+
+  // Snapshot, taken by a read of ERRLOG_KIND with the values that read returns
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_valid_q    <= 1'b0;
+      snap_bank_q     <= '0;
+      snap_row_q      <= '0;
+      snap_syndrome_q <= '0;
+      snap_pixel_q    <= '0;
+      snap_frame_q    <= '0;
+    end else if (log_clear) begin
+      snap_valid_q <= 1'b0;
+    end else if (read_i && (addr == AddrErrlogKind)) begin
+      snap_valid_q    <= 1'b1;
+      snap_bank_q     <= log_bank_q;
+      snap_row_q      <= log_row_q;
+      snap_syndrome_q <= log_syndrome_q;
+      snap_pixel_q    <= log_pixel_q;
+      snap_frame_q    <= log_frame_q;
+    end
+  end
+
+  assign snap_bank = snap_valid_q ? data_t'(snap_bank_q) : LgWordNoSnapshot;
+  assign snap_row = snap_valid_q ? data_t'(snap_row_q) : LgWordNoSnapshot;
+  assign snap_syndrome = snap_valid_q ? data_t'(snap_syndrome_q) : LgWordNoSnapshot;
+  assign snap_pixel = snap_valid_q ? data_t'(snap_pixel_q) : LgWordNoSnapshot;
+  assign snap_frame = snap_valid_q ? data_t'(snap_frame_q) : LgWordNoSnapshot;
 
   // Maintenance requests. Every request, read or write, ends with its one response.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -295,6 +375,7 @@ module bmb_regs_maint
   end
 
   assign maint_valid_o = maint_valid_q;
+  assign maint_busy_o  = maint_busy_q;
 
   // Injection. The accumulator alters one write per arm and needs arm low in between, so an
   // arm write that meets inject_done_i takes effect one cycle later.
@@ -351,6 +432,54 @@ module bmb_regs_maint
           fold_flip: inject_fold_q
       };
 
+  // Table injection, with the same re-arm rule
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lg_arm_q   <= 1'b0;
+      lg_rearm_q <= 1'b0;
+      lg_slice_q <= '0;
+      lg_pixel_q <= '0;
+      lg_flip_q  <= '0;
+      lg_fold_q  <= '0;
+    end else begin
+      lg_rearm_q <= 1'b0;
+      if (lg_rearm_q) begin
+        lg_arm_q <= 1'b1;
+      end
+
+      if (write_i) begin
+        unique case (addr)
+          AddrLgInjectCtrl: begin
+            lg_slice_q <= wdata_i[InjectSliceLow+:2];
+            lg_pixel_q <= wdata_i[LgInjectPixelLow+:PixelBits];
+            if (lg_inject_done_i) begin
+              lg_arm_q   <= 1'b0;
+              lg_rearm_q <= wdata_i[0];
+            end else begin
+              lg_arm_q <= wdata_i[0];
+            end
+          end
+          AddrLgInjectFlip: lg_flip_q[0+:DataWordBits] <= wdata_i;
+          AddrLgInjectFlipHigh: lg_flip_q[DataWordBits+:DataWordBits] <= wdata_i;
+          AddrLgInjectFold: lg_fold_q <= wdata_i[LgFoldBits-1:0];
+          default: ;
+        endcase
+      end
+
+      if (lg_inject_done_i && !(write_i && (addr == AddrLgInjectCtrl))) begin
+        lg_arm_q <= 1'b0;
+      end
+    end
+  end
+
+  assign lg_inject_o = '{
+          arm: lg_arm_q,
+          pixel: lg_pixel_q,
+          slice: lg_slice_q,
+          flip: lg_flip_q,
+          fold_flip: lg_fold_q
+      };
+
   // Assertions
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -359,6 +488,8 @@ module bmb_regs_maint
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) maint_valid_o |-> maint_busy_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) inject_done_i |=> !inject_o.arm);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lg_inject_done_i |=> !lg_inject_o.arm);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(write_i && read_i));
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> mapped_o && writable_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       log_kind_q inside {EccDouble, EccAddress} && !log_clear |=> $stable(

@@ -25,6 +25,9 @@ bmb_fine.sv
 bmb_seq.sv
 bmb_result.sv
 bmb_irq_queue.sv
+bmb_regs_config.sv
+bmb_regs_tables.sv
 bmb_regs_maint.sv
+bmb_selftest.sv
 bmb_regs.sv
 bmb_tcspc.sv
