@@ -206,6 +206,7 @@ module bmb_regs
   // Table port, shared by LG reads and the self-test
   port_state_e                                      port_state_q;
   logic                                             port_owner_q;
+  lg_req_t                                          port_req_q;
   logic                                             apb_lg_valid;
   lg_req_t                                          apb_lg_req;
   logic                                             port_taken;
@@ -504,6 +505,7 @@ module bmb_regs
   end
 
   // Table port. One request is open at a time, and its owner keeps it until the response.
+  // The request is copied when the port is granted, so it stays stable until taken.
   assign apb_lg_valid = access && decoded_q && lg_read_q && !lg_asked_q;
 
   always_comb begin
@@ -520,14 +522,17 @@ module bmb_regs
     if (!rst_ni) begin
       port_state_q <= PortFree;
       port_owner_q <= PortHost;
+      port_req_q   <= '0;
     end else begin
       unique case (port_state_q)
         PortFree: begin
           if (apb_lg_valid) begin
             port_owner_q <= PortHost;
+            port_req_q   <= apb_lg_req;
             port_state_q <= PortPresent;
           end else if (st_lg_valid) begin
             port_owner_q <= PortSelftest;
+            port_req_q   <= st_lg_req;
             port_state_q <= PortPresent;
           end
         end
@@ -547,7 +552,7 @@ module bmb_regs
   end
 
   assign lg_req_valid_o = port_state_q == PortPresent;
-  assign lg_req_o = (port_owner_q == PortSelftest) ? st_lg_req : apb_lg_req;
+  assign lg_req_o = port_req_q;
 
   // Configuration registers
   bmb_regs_config u_config (

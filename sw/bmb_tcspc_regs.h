@@ -22,6 +22,7 @@
 #define BMB_STATUS_PHASE_SHIFT      2u
 #define BMB_STATUS_PHASE_MASK       0x0000000Cu
 #define BMB_STATUS_RING_HALTED      0x00000010u
+#define BMB_STATUS_SELFTEST_BUSY    0x00000020u
 #define BMB_STATUS_FRAME_SHIFT      16u
 #define BMB_STATUS_FRAME_MASK       0x0FFF0000u
 
@@ -98,6 +99,7 @@
 #define BMB_SRC_WATCHDOG            11u
 #define BMB_SRC_MARKER_TIMEOUT      12u
 #define BMB_SRC_ECC_CORRECTED       13u
+#define BMB_SRC_TABLE_ERROR         14u
 #define BMB_SRC_SELF_TEST           15u
 
 /* Result ring */
@@ -115,6 +117,14 @@
 #define BMB_RING_SENT               0x098u
 #define BMB_RING_DROP_FULL          0x09Cu
 #define BMB_RING_DROP_FIFO          0x0A0u
+#define BMB_RING_DROP_AGE           0x0A4u
+#define BMB_RING_ERR_ADDR           0x0A8u
+#define BMB_RING_ERR_CAUSE          0x0ACu
+#define BMB_RING_ERR_CAUSE_MASK     0x00000003u
+#define BMB_RING_ERR_NONE           0u
+#define BMB_RING_ERR_TIMEOUT        1u
+#define BMB_RING_ERR_SLVERR         2u
+#define BMB_RING_ERR_DECERR         3u
 #define BMB_RECORD_BYTES            16u
 
 /* Counters */
@@ -133,6 +143,12 @@
 #define BMB_DEADLINE_MISSES         0x130u
 #define BMB_ECC_CORRECTED           0x134u
 #define BMB_ECC_UNCORRECTABLE       0x138u
+#define BMB_WATCHDOGS               0x13Cu
+#define BMB_TABLE_UPDATES           0x140u
+#define BMB_TABLE_CORRECTED         0x144u
+#define BMB_TABLE_UNCORRECTABLE     0x148u
+#define BMB_SWEEPS                  0x14Cu
+#define BMB_SWEEP_MARKED            0x150u
 
 /* Error log */
 #define BMB_ERRLOG_KIND             0x180u
@@ -145,6 +161,7 @@
 #define BMB_ERRLOG_SYNDROME         0x18Cu
 #define BMB_ERRLOG_PIXEL            0x190u
 #define BMB_ERRLOG_FRAME            0x194u
+#define BMB_ERRLOG_FRAME_MASK       0x00000FFFu
 
 #define BMB_ECC_NONE                0u
 #define BMB_ECC_KIND_CORRECTED      1u
@@ -186,6 +203,32 @@
 #define BMB_INJECT_FOLD             0x1F0u
 #define BMB_INJECT_FOLD_MASK        0x00003FFFu
 
+/* Self-test */
+#define BMB_SELFTEST_CTRL           0x200u
+#define BMB_SELFTEST_CTRL_GO        0x00000001u
+#define BMB_SELFTEST_STATUS         0x204u
+#define BMB_SELFTEST_STATUS_BUSY    0x00000001u
+#define BMB_SELFTEST_STATUS_DONE    0x00000002u
+#define BMB_SELFTEST_PASS_CORRECTED 0x00000100u
+#define BMB_SELFTEST_PASS_DOUBLE    0x00000200u
+#define BMB_SELFTEST_PASS_ADDRESS   0x00000400u
+#define BMB_SELFTEST_PASS_TABLE_CORRUPT 0x00000800u
+#define BMB_SELFTEST_PASS_TABLE_STALE 0x00001000u
+#define BMB_SELFTEST_PASS_CLEARED   0x00002000u
+#define BMB_SELFTEST_PASS_ALL       0x00003F00u
+
+/* Last-good table injection */
+#define BMB_LG_INJECT_CTRL          0x210u
+#define BMB_LG_INJECT_CTRL_ARM      0x00000001u
+#define BMB_LG_INJECT_CTRL_SLICE_SHIFT 4u
+#define BMB_LG_INJECT_CTRL_SLICE_MASK 0x00000030u
+#define BMB_LG_INJECT_CTRL_PIXEL_SHIFT 8u
+#define BMB_LG_INJECT_CTRL_PIXEL_MASK 0x00007F00u
+#define BMB_LG_INJECT_FLIP          0x214u
+#define BMB_LG_INJECT_FLIP_HIGH     0x218u
+#define BMB_LG_INJECT_FOLD          0x21Cu
+#define BMB_LG_INJECT_FOLD_MASK     0x0000007Fu
+
 /* Bank and row fields of MAINT_ADDR and INJECT_ADDR */
 #define BMB_ADDR_ROW_MASK           0x000007FFu
 #define BMB_ADDR_BANK_SHIFT         16u
@@ -204,5 +247,30 @@
 #define BMB_WALK(i)                 (0x1C00u + 4u * (i))
 #define BMB_WALK_ENTRIES            64u
 #define BMB_Q88_MASK                0x0000FFFFu
+
+/* Last-good table: four words per pixel, word 0 first (it takes the snapshot) */
+#define BMB_LG(p, w)                (0x2000u + 16u * (p) + 4u * (w))
+#define BMB_LG_WORDS                4u
+#define BMB_LG_ERROR                0x80000000u
+#define BMB_LG_EMPTY                0x80000001u
+#define BMB_LG_STALE                0x80000002u
+#define BMB_LG_CORRUPT              0x80000003u
+#define BMB_LG_NO_SNAPSHOT          0x80000004u
+#define BMB_ERRLOG_NO_SNAPSHOT      BMB_LG_NO_SNAPSHOT
+
+/* Maximum record age per pixel, in timestamp ticks */
+#define BMB_MAX_AGE(p)              (0x2800u + 4u * (p))
+#define BMB_MAX_AGE_MASK            0x00003FFFu
+
+/* Context of the last peak search per pixel */
+#define BMB_CONTEXT0(p)             (0x3000u + 8u * (p))
+#define BMB_CONTEXT_AMBIENT_MASK    0x00FFFFFFu
+#define BMB_CONTEXT1(p)             (0x3004u + 8u * (p))
+#define BMB_CONTEXT_WIN_VALID_MASK  0x00000003u
+#define BMB_CONTEXT_TAG_SHIFT       2u
+#define BMB_CONTEXT_TAG_MASK        0x0000000Cu
+#define BMB_CONTEXT_CAUSE_SHIFT     4u
+#define BMB_CONTEXT_CAUSE_MASK      0x00000070u
+#define BMB_CONTEXT_SATURATED       0x00000080u
 
 #endif /* BMB_TCSPC_REGS_H */

@@ -4,12 +4,19 @@ class bmb_tb_regmap;
   int unsigned reg_stride[string];
   bit [31:0] reg_reset[string];
   int unsigned reg_entries[string];
+  // Reset value of every entry of a table, where the map gives one
+  bit [31:0] reg_table_reset[string];
 
   function new(bmb_cfg_t cfg);
     string counters[$] = '{"REJ_PARITY", "REJ_PIXEL", "REJ_WINDOW", "REJ_PHASE", "REJ_FINE",
                            "ACCEPTED", "DROPPED", "MARKER_PARITY", "SHOTS_LOST", "FRAMES",
                            "DEGRADED_FRAMES", "TURNAROUND", "DEADLINE_MISSES", "ECC_CORRECTED",
-                           "ECC_UNCORRECTABLE"};
+                           "ECC_UNCORRECTABLE", "WATCHDOGS", "TABLE_UPDATES", "TABLE_CORRECTED",
+                           "TABLE_UNCORRECTABLE", "SWEEPS", "SWEEP_MARKED"};
+    // Without a snapshot the error log and last-good words read NO-SNAPSHOT (Interface
+    // specification, Last-good table)
+    bit [31:0] no_snapshot = 32'h8000_0004;
+    bit [31:0] lg_empty = 32'h8000_0001;
     add_reg("ID", 16'h000, 32'h424D_5443);
     add_reg("BUILD", 16'h004, cfg.Pixels | (clog2(cfg.CoarseBins) << 8) |
                              (clog2(cfg.FineBins) << 12) | (cfg.CounterBits << 16));
@@ -42,13 +49,16 @@ class bmb_tb_regmap;
     add_reg("RING_SENT", 16'h098, 0);
     add_reg("RING_DROP_FULL", 16'h09C, 0);
     add_reg("RING_DROP_FIFO", 16'h0A0, 0);
+    add_reg("RING_DROP_AGE", 16'h0A4, 0);
+    add_reg("RING_ERR_ADDR", 16'h0A8, 0);
+    add_reg("RING_ERR_CAUSE", 16'h0AC, 0);
     foreach (counters[index]) add_reg(counters[index], 16'h100 + index * 4, 0);
     add_reg("ERRLOG_KIND", 16'h180, 0);
-    add_reg("ERRLOG_BANK", 16'h184, 0);
-    add_reg("ERRLOG_ROW", 16'h188, 0);
-    add_reg("ERRLOG_SYNDROME", 16'h18C, 0);
-    add_reg("ERRLOG_PIXEL", 16'h190, 0);
-    add_reg("ERRLOG_FRAME", 16'h194, 0);
+    add_reg("ERRLOG_BANK", 16'h184, no_snapshot);
+    add_reg("ERRLOG_ROW", 16'h188, no_snapshot);
+    add_reg("ERRLOG_SYNDROME", 16'h18C, no_snapshot);
+    add_reg("ERRLOG_PIXEL", 16'h190, no_snapshot);
+    add_reg("ERRLOG_FRAME", 16'h194, no_snapshot);
     add_reg("MAINT_CTRL", 16'h1C0, 0);
     add_reg("MAINT_ADDR", 16'h1C4, 0);
     add_reg("MAINT_DATA0", 16'h1C8, 0);
@@ -62,11 +72,27 @@ class bmb_tb_regmap;
     add_reg("INJECT_FLIP", 16'h1E8, 0);
     add_reg("INJECT_FLIP_HIGH", 16'h1EC, 0);
     add_reg("INJECT_FOLD", 16'h1F0, 0);
-    add_table("LOSS", 16'h1000, 4, cfg.Pixels);
-    add_table("WINDOW", 16'h1400, 8, cfg.Pixels);
-    add_table("WINDOW_HIGH", 16'h1404, 8, cfg.Pixels);
-    add_table("OFFSET", 16'h1800, 4, cfg.Pixels);
-    add_table("WALK", 16'h1C00, 4, WalkEntries);
+    add_reg("SELFTEST_CTRL", 16'h200, 0);
+    add_reg("SELFTEST_STATUS", 16'h204, 0);
+    add_reg("LG_INJECT_CTRL", 16'h210, 0);
+    add_reg("LG_INJECT_FLIP", 16'h214, 0);
+    add_reg("LG_INJECT_FLIP_HIGH", 16'h218, 0);
+    add_reg("LG_INJECT_FOLD", 16'h21C, 0);
+    add_table("LOSS", 16'h1000, 4, cfg.Pixels, 0);
+    add_table("WINDOW", 16'h1400, 8, cfg.Pixels, 0);
+    add_table("WINDOW_HIGH", 16'h1404, 8, cfg.Pixels, 0);
+    add_table("OFFSET", 16'h1800, 4, cfg.Pixels, 0);
+    add_table("WALK", 16'h1C00, 4, WalkEntries, 0);
+    // Word 0 of an entry never written reads EMPTY. Words 1 to 3 read NO-SNAPSHOT until word 0
+    // of the same pixel has been read, and EMPTY after it.
+    add_table("LG", 16'h2000, 16, cfg.Pixels, lg_empty);
+    add_table("LG_WORD1", 16'h2004, 16, cfg.Pixels, no_snapshot);
+    add_table("LG_WORD2", 16'h2008, 16, cfg.Pixels, no_snapshot);
+    add_table("LG_WORD3", 16'h200C, 16, cfg.Pixels, no_snapshot);
+    add_table("MAX_AGE", 16'h2800, 4, cfg.Pixels, 16383);
+    // The context table has no specified reset value (its entries are invalid after reset)
+    add_table("CONTEXT", 16'h3000, 8, cfg.Pixels);
+    add_table("CONTEXT_HIGH", 16'h3004, 8, cfg.Pixels);
   endfunction
 
   function void add_reg(string name, int unsigned addr, bit [31:0] reset_value);
@@ -75,10 +101,11 @@ class bmb_tb_regmap;
   endfunction
 
   function void add_table(string name, int unsigned addr, int unsigned stride,
-                                    int unsigned entries);
+                         int unsigned entries, longint reset_value = -1);
     reg_map[name] = addr;
     reg_stride[name] = stride;
     reg_entries[name] = entries;
+    if (reset_value >= 0) reg_table_reset[name] = 32'(reset_value);
   endfunction
 
   function bit lookup(string name, int index, output bit [ApbAddrBits-1:0] addr);

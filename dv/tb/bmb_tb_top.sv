@@ -230,6 +230,7 @@ module bmb_tb_top;
 
   `include "bmb_top_tests.svh"
   `include "bmb_top_directed.svh"
+  `include "bmb_top_registers_header.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";

@@ -571,24 +571,51 @@
     cycles(3);
     reg_read("STATUS", data);
     if (data[1:0] != 2'b00) fail($sformatf("STATUS 0x%08h right after reset, CLEARED and IDLE expected low", data));
+    check_reset_values();
+    wait_cleared();
+    reg_read("STATUS", data);
+    if (data != (StatusIdle | StatusCleared)) fail($sformatf("STATUS 0x%08h after the power-up clear", data));
+    check_slverr();
+    check_limits();
+    check_new_registers();
+    check_irq_queue();
+  endtask
+
+  // Reset values of the map. The last-good words need the table, which
+  // test_registers_header reads, so they are left out here.
+  task automatic check_reset_values();
+    bit [31:0] data;
+    string errlog_words[$] = '{"ERRLOG_BANK", "ERRLOG_ROW", "ERRLOG_SYNDROME", "ERRLOG_PIXEL",
+                               "ERRLOG_FRAME"};
     foreach (regs.reg_reset[name]) begin
-      if (name == "STATUS") continue;
+      if (name == "STATUS" || name == "ERRLOG_KIND") continue;
       reg_read(name, data);
       if (data != regs.reg_reset[name])
         fail($sformatf("%s reads 0x%08h after reset, specified 0x%08h", name, data,
                        regs.reg_reset[name]));
     end
+    // A read of ERRLOG_KIND takes a snapshot of the empty log
+    reg_read("ERRLOG_KIND", data);
+    if (data != regs.reg_reset["ERRLOG_KIND"]) fail($sformatf("ERRLOG_KIND reads 0x%08h after reset", data));
+    foreach (errlog_words[index]) begin
+      reg_read(errlog_words[index], data);
+      if (data != 0)
+        fail($sformatf("%s reads 0x%08h from the snapshot of an empty log", errlog_words[index], data));
+    end
     foreach (regs.reg_entries[name]) begin
+      if (!regs.reg_table_reset.exists(name) || name.substr(0, 1) == "LG") continue;
       for (int entry = 0; entry < regs.reg_entries[name]; entry += (entry < 4 ? 1 : 29)) begin
         reg_read(name, data, entry);
-        if (data != 0) fail($sformatf("%s[%0d] reads 0x%08h after reset", name, entry, data));
+        if (data != regs.reg_table_reset[name])
+          fail($sformatf("%s[%0d] reads 0x%08h after reset, specified 0x%08h", name, entry, data,
+                         regs.reg_table_reset[name]));
       end
     end
-    wait_cleared();
-    reg_read("STATUS", data);
-    if (data != (StatusIdle | StatusCleared)) fail($sformatf("STATUS 0x%08h after the power-up clear", data));
-    check_slverr();
-    check_irq_queue();
+    // No reset value is specified for the context table, but its reads must succeed
+    for (int entry = 0; entry < Cfg.Pixels; entry += 31) begin
+      reg_read("CONTEXT", data, entry);
+      reg_read("CONTEXT_HIGH", data, entry);
+    end
   endtask
 
   task automatic expect_slverr(string what, bit write, bit [ApbAddrBits-1:0] addr,
@@ -606,42 +633,77 @@
     if (data != value) fail($sformatf("%s reads 0x%08h after a refused write, 0x%08h before", name, data, value));
   endtask
 
+  // A write that must be taken, and the value it must read back as
+  task automatic expect_taken(string name, bit [31:0] value, bit [31:0] readback, int index = 0);
+    bit [31:0] data;
+    bit slverr;
+    apb.transfer(1'b1, reg_addr(name, index), value, 4'hF, data, slverr);
+    accepted_cases++;
+    if (slverr) fail($sformatf("PSLVERR on a write of 0x%08h to %s[%0d]", value, name, index));
+    else sb.shadow_update(name, value, index);
+    reg_read(name, data, index);
+    if (data != readback)
+      fail($sformatf("%s[%0d] reads 0x%08h after a write of 0x%08h, expected 0x%08h", name, index,
+                     data, value, readback));
+  endtask
+
   int unsigned slverr_cases;
+  int unsigned accepted_cases;
 
   task automatic check_slverr();
-    bit [ApbAddrBits-1:0] holes[$] = '{16'h034, 16'h054, 16'h0A4, 16'h13C, 16'h1F4, 16'h0FFC, 16'h2000, 16'hFFFC};
+    bit [ApbAddrBits-1:0] holes[$] = '{16'h034, 16'h054, 16'h0B0, 16'h154, 16'h1F4, 16'h208,
+                                       16'h220, 16'h0FFC, 16'h2C00, 16'h3400, 16'h3800,
+                                       16'hFFFC};
     foreach (holes[index]) begin
       expect_slverr("read of an unmapped address", 1'b0, holes[index], 0);
       expect_slverr("write to an unmapped address", 1'b1, holes[index], 32'h1);
     end
     expect_slverr("LOSS index at the pixel count", 1'b0, reg_addr("LOSS", Cfg.Pixels), 0);
-    // In a 128-pixel build the next WINDOW index is already OFFSET[0]
-    if (Cfg.Pixels < PixelsMax)
+    // In a 128-pixel build the next WINDOW index is already OFFSET[0], and the next LG entry
+    // is MAX_AGE[0]
+    if (Cfg.Pixels < PixelsMax) begin
       expect_slverr("WINDOW index at the pixel count", 1'b0, reg_addr("WINDOW", Cfg.Pixels), 0);
+      expect_slverr("LG index at the pixel count", 1'b0, reg_addr("LG", Cfg.Pixels), 0);
+      expect_slverr("LG word 3 index at the pixel count", 1'b0, reg_addr("LG_WORD3", Cfg.Pixels), 0);
+    end
     expect_slverr("OFFSET index at the pixel count", 1'b1, reg_addr("OFFSET", Cfg.Pixels), 1);
     expect_slverr("WALK index 64", 1'b1, reg_addr("WALK", WalkEntries), 1);
+    expect_slverr("MAX_AGE write at the pixel count", 1'b1, reg_addr("MAX_AGE", Cfg.Pixels), 1);
+    expect_slverr("MAX_AGE read at the pixel count", 1'b0, reg_addr("MAX_AGE", Cfg.Pixels), 0);
+    expect_unchanged("MAX_AGE", 16383, Cfg.Pixels - 1);
+    expect_slverr("CONTEXT index at the pixel count", 1'b0, reg_addr("CONTEXT", Cfg.Pixels), 0);
+    expect_slverr("CONTEXT word 1 index at the pixel count", 1'b0,
+                  reg_addr("CONTEXT_HIGH", Cfg.Pixels), 0);
     expect_slverr("write to ID", 1'b1, reg_addr("ID", 0), 0);
     expect_unchanged("ID", 32'h424D_5443);
     expect_slverr("write to RING_WPTR", 1'b1, reg_addr("RING_WPTR", 0), 5);
     expect_slverr("write to ACCEPTED", 1'b1, reg_addr("ACCEPTED", 0), 5);
     expect_slverr("write to LOSS", 1'b1, reg_addr("LOSS", 0), 5);
+    expect_slverr("write to RING_DROP_AGE", 1'b1, reg_addr("RING_DROP_AGE", 0), 5);
+    expect_slverr("write to RING_ERR_CAUSE", 1'b1, reg_addr("RING_ERR_CAUSE", 0), 1);
+    expect_slverr("write to WATCHDOGS", 1'b1, reg_addr("WATCHDOGS", 0), 5);
+    expect_slverr("write to SWEEP_MARKED", 1'b1, reg_addr("SWEEP_MARKED", 0), 5);
+    expect_slverr("write to SELFTEST_STATUS", 1'b1, reg_addr("SELFTEST_STATUS", 0), 32'h3F03);
+    expect_unchanged("SELFTEST_STATUS", 0);
+    expect_slverr("write to LG word 0", 1'b1, reg_addr("LG", 0), 5);
+    expect_slverr("write to LG word 3", 1'b1, reg_addr("LG_WORD3", Cfg.Pixels - 1), 5);
+    expect_slverr("write to CONTEXT", 1'b1, reg_addr("CONTEXT", 0), 5);
+    expect_slverr("write to CONTEXT word 1", 1'b1, reg_addr("CONTEXT_HIGH", 0), 5);
     expect_slverr("write with PSTRB 4'h7", 1'b1, reg_addr("SEQ_LIMIT", 0), 77, 4'h7);
     expect_unchanged("SEQ_LIMIT", 64);
-    expect_slverr("COARSE_SHOTS 0", 1'b1, reg_addr("COARSE_SHOTS", 0), 0);
-    expect_slverr("FINE_SHOTS making the frame 65,536 shots", 1'b1, reg_addr("FINE_SHOTS", 0), 65536 - 420);
-    expect_unchanged("FINE_SHOTS", 1200);
-    expect_slverr("WINDOW_TICKS 16385", 1'b1, reg_addr("WINDOW_TICKS", 0), 16385);
-    expect_slverr("FINE_SPAN 0", 1'b1, reg_addr("FINE_SPAN", 0), 0);
-    expect_slverr("FINE_SPAN 9", 1'b1, reg_addr("FINE_SPAN", 0), 9);
-    expect_unchanged("FINE_SPAN", 4);
-    expect_slverr("RING_SIZE 3", 1'b1, reg_addr("RING_SIZE", 0), 3);
-    expect_slverr("RING_SIZE 21", 1'b1, reg_addr("RING_SIZE", 0), 21);
+    expect_slverr("MAX_AGE with PSTRB 4'h3", 1'b1, reg_addr("MAX_AGE", 2), 77, 4'h3);
+    expect_unchanged("MAX_AGE", 16383, 2);
     expect_slverr("RING_BASE not aligned to the ring", 1'b1, reg_addr("RING_BASE", 0), 32'h0000_0080);
     reg_write("RING_CTRL", RingCtrlEnable);
     expect_slverr("RING_BASE while the ring runs", 1'b1, reg_addr("RING_BASE", 0), 32'h0001_0000);
     expect_slverr("RING_SIZE while the ring runs", 1'b1, reg_addr("RING_SIZE", 0), 8);
     expect_unchanged("RING_SIZE", 4);
     reg_write("RING_CTRL", 0);
+    // The self-test starts only while idle and disabled
+    reg_write("CTRL", CtrlEnable);
+    expect_slverr("SELFTEST_CTRL.GO while CTRL.ENABLE is set", 1'b1, reg_addr("SELFTEST_CTRL", 0), 1);
+    expect_unchanged("SELFTEST_STATUS", 0);
+    reg_write("CTRL", 0);
     // Idle-only registers during a frame
     reg_write("COARSE_SHOTS", 8);
     reg_write("GAP_SHOTS", 16);
@@ -652,13 +714,216 @@
     expect_slverr("OFFSET while a frame runs", 1'b1, reg_addr("OFFSET", 3), 12);
     expect_slverr("WALK while a frame runs", 1'b1, reg_addr("WALK", 3), 12);
     expect_slverr("PEAK_K while a frame runs", 1'b1, reg_addr("PEAK_K", 0), 12);
+    expect_slverr("MAINT_ADDR while a frame runs", 1'b1, reg_addr("MAINT_ADDR", 0), 12);
+    expect_slverr("SELFTEST_CTRL.GO while a frame runs", 1'b1, reg_addr("SELFTEST_CTRL", 0), 1);
     expect_unchanged("COARSE_SHOTS", 8);
     expect_unchanged("OFFSET", 0, 3);
+    expect_unchanged("MAINT_ADDR", 0);
+    expect_unchanged("SELFTEST_STATUS", 0);
+    // MAX_AGE is not idle-only
+    expect_taken("MAX_AGE", 100, 100, 3);
     stop_frames();
     drive_markers = 1'b1;
     wait_idle();
     drive_markers = 1'b0;
+    reg_write("MAX_AGE", 16383, 3);
     $display("FIGURE registers PSLVERR cases checked %0d", slverr_cases);
+  endtask
+
+  // Both sides of every write limit: the value at the limit is taken, the one beyond it is
+  // refused and leaves the register unchanged
+  task automatic check_limits();
+    string shots[3] = '{"COARSE_SHOTS", "GAP_SHOTS", "FINE_SHOTS"};
+    int unsigned others[3] = '{20 + 1200, 400 + 1200, 400 + 20};
+    int unsigned defaults[3] = '{400, 20, 1200};
+    foreach (shots[index]) reg_write(shots[index], defaults[index]);
+    foreach (shots[index]) begin
+      expect_slverr({shots[index], " 0"}, 1'b1, reg_addr(shots[index], 0), 0);
+      expect_unchanged(shots[index], defaults[index]);
+      expect_taken(shots[index], 1, 1);
+      expect_slverr($sformatf("%s making the frame 65,536 shots", shots[index]), 1'b1,
+                    reg_addr(shots[index], 0), 65536 - others[index]);
+      expect_unchanged(shots[index], 1);
+      expect_taken(shots[index], 65535 - others[index], 65535 - others[index]);
+      reg_write(shots[index], defaults[index]);
+    end
+    expect_slverr("WINDOW_TICKS 16385", 1'b1, reg_addr("WINDOW_TICKS", 0), 16385);
+    expect_unchanged("WINDOW_TICKS", 16384);
+    expect_taken("WINDOW_TICKS", 1, 1);
+    expect_taken("WINDOW_TICKS", 16384, 16384);
+    expect_slverr("FINE_SPAN 0", 1'b1, reg_addr("FINE_SPAN", 0), 0);
+    expect_slverr("FINE_SPAN 9", 1'b1, reg_addr("FINE_SPAN", 0), 9);
+    expect_unchanged("FINE_SPAN", 4);
+    expect_taken("FINE_SPAN", 1, 1);
+    expect_taken("FINE_SPAN", 8, 8);
+    reg_write("FINE_SPAN", 4);
+    expect_slverr("RING_SIZE 3", 1'b1, reg_addr("RING_SIZE", 0), 3);
+    expect_slverr("RING_SIZE 21", 1'b1, reg_addr("RING_SIZE", 0), 21);
+    expect_unchanged("RING_SIZE", 4);
+    expect_taken("RING_SIZE", 20, 20);
+    expect_taken("RING_SIZE", 4, 4);
+    $display("FIGURE registers limits: %0d writes at a limit taken", accepted_cases);
+  endtask
+
+  // MAX_AGE, the table injection, the error log snapshot and the self-test status
+  task automatic check_new_registers();
+    bit [31:0] data;
+    expect_taken("MAX_AGE", 32'h1234, 32'h1234, 5);
+    expect_taken("MAX_AGE", 32'hFFFF_CABC, 32'h0000_0ABC, Cfg.Pixels - 1);
+    expect_taken("MAX_AGE", 0, 0, 0);
+    expect_unchanged("MAX_AGE", 16383, 1);
+    reg_write("MAX_AGE", 16383, 5);
+    reg_write("MAX_AGE", 16383, Cfg.Pixels - 1);
+    reg_write("MAX_AGE", 16383, 0);
+    expect_taken("LG_INJECT_FLIP", 32'hDEAD_BEEF, 32'hDEAD_BEEF);
+    expect_taken("LG_INJECT_FLIP_HIGH", 32'h0123_4567, 32'h0123_4567);
+    expect_taken("LG_INJECT_FOLD", 32'hFFFF_FFFF, 32'h7F);
+    expect_taken("LG_INJECT_CTRL", 32'hFFFF_7F20, 32'h7F20);
+    reg_write("LG_INJECT_CTRL", 0);
+    reg_write("LG_INJECT_FLIP", 0);
+    reg_write("LG_INJECT_FLIP_HIGH", 0);
+    reg_write("LG_INJECT_FOLD", 0);
+    // A write of GO 0 starts nothing, SELFTEST_CTRL reads 0
+    expect_taken("SELFTEST_CTRL", 0, 0);
+    expect_unchanged("SELFTEST_STATUS", 0);
+    // Snapshot of the error log: valid after a read of ERRLOG_KIND, gone after a write to it
+    reg_read("ERRLOG_KIND", data);
+    reg_read("ERRLOG_ROW", data);
+    if (data != 0) fail($sformatf("ERRLOG_ROW 0x%08h after a read of ERRLOG_KIND", data));
+    reg_write("ERRLOG_KIND", 0);
+    reg_read("ERRLOG_ROW", data);
+    if (data != regs.reg_reset["ERRLOG_ROW"])
+      fail($sformatf("ERRLOG_ROW 0x%08h after a write to ERRLOG_KIND, NO-SNAPSHOT expected", data));
+    reg_read("ERRLOG_FRAME", data);
+    if (data != regs.reg_reset["ERRLOG_FRAME"])
+      fail($sformatf("ERRLOG_FRAME 0x%08h after a write to ERRLOG_KIND, NO-SNAPSHOT expected", data));
+  endtask
+
+  // The host self-test from start to finish, what it refuses while it runs and what it
+  // leaves behind (Registers and interrupts, Self-test)
+  localparam int unsigned SelftestPolls = 2000;
+  // The largest specified wait of a word-0 read of the last-good table is 300 cycles
+  localparam int unsigned LgReadWaitMax = 300;
+  localparam bit [31:0] SelftestBusy = 32'h1;
+  localparam bit [31:0] SelftestPassed = 32'h0000_3F02;
+
+  task automatic run_selftest(output bit [31:0] status, output longint unsigned duration);
+    bit [31:0] data;
+    longint unsigned started;
+    longint unsigned finished;
+    fork
+      begin
+        @(posedge u_dut.u_regs.u_selftest.busy_o);
+        started = cycle;
+        @(negedge u_dut.u_regs.u_selftest.busy_o);
+        finished = cycle;
+      end
+    join_none
+    reg_write("SELFTEST_CTRL", 1);
+    reg_read("SELFTEST_STATUS", data);
+    if (data != SelftestBusy)
+      fail($sformatf("SELFTEST_STATUS 0x%08h right after GO, BUSY alone expected", data));
+    reg_read("STATUS", data);
+    if (data[0] || !data[5])
+      fail($sformatf("STATUS 0x%08h while the self-test runs, IDLE low and SELFTEST_BUSY high expected", data));
+    expect_slverr("CTRL.ENABLE while the self-test runs", 1'b1, reg_addr("CTRL", 0), CtrlEnable);
+    expect_unchanged("CTRL", 0);
+    expect_slverr("COARSE_SHOTS while the self-test runs", 1'b1, reg_addr("COARSE_SHOTS", 0), 12);
+    expect_slverr("MAINT_ADDR while the self-test runs", 1'b1, reg_addr("MAINT_ADDR", 0), 1);
+    expect_slverr("MAINT_CTRL while the self-test runs", 1'b1, reg_addr("MAINT_CTRL", 0), 1);
+    expect_slverr("SELFTEST_CTRL.GO while the self-test runs", 1'b1, reg_addr("SELFTEST_CTRL", 0), 1);
+    reg_read("SELFTEST_STATUS", data);
+    if (!data[0]) fail("the self-test ended before the refusals were checked");
+    for (int poll = 0; poll < SelftestPolls && !data[1]; poll++) reg_read("SELFTEST_STATUS", data);
+    status = data;
+    duration = (finished > started) ? finished - started : 0;
+    if (!data[1]) fail($sformatf("self-test not done after %0d polls (SELFTEST_STATUS 0x%08h)", SelftestPolls, data));
+  endtask
+
+  // A histogram word of bank 0 read back through the maintenance registers
+  task automatic maint_read_row(int unsigned row);
+    bit [31:0] data;
+    reg_write("MAINT_ADDR", row);
+    reg_write("MAINT_CTRL", 1);
+    for (int poll = 0; poll < 100; poll++) begin
+      reg_read("MAINT_STATUS", data);
+      if (data[1]) break;
+    end
+    if (data[14:0] != 15'h0002)
+      fail($sformatf("bank 0 row %0d after the self-test: MAINT_STATUS 0x%08h, DONE without flags expected", row, data));
+    foreach (maint_words[index]) begin
+      reg_read(maint_words[index], data);
+      if (data != 0) fail($sformatf("bank 0 row %0d after the self-test: %s 0x%08h", row, maint_words[index], data));
+    end
+  endtask
+
+  string maint_words[3] = '{"MAINT_DATA0", "MAINT_DATA1", "MAINT_DATA2"};
+
+  task automatic test_selftest();
+    bit [31:0] data;
+    bit [31:0] status;
+    bit [31:0] events;
+    bit [31:0] baseline[string];
+    longint unsigned duration;
+    string counters[$] = '{"ECC_CORRECTED", "ECC_UNCORRECTABLE", "TABLE_CORRECTED",
+                           "TABLE_UNCORRECTABLE"};
+    apb.timeout_cycles = LgReadWaitMax + 16;
+    reset_block();
+    wait_cleared();
+    clear_status(32'hFFFF);
+    drain_vectors();
+    foreach (counters[index]) reg_read(counters[index], baseline[counters[index]]);
+
+    for (int run = 0; run < 2; run++) begin
+      run_selftest(status, duration);
+      $display("FIGURE self-test run %0d: SELFTEST_STATUS 0x%08h, busy for %0d cycles", run, status,
+               duration);
+      if (status != SelftestPassed)
+        fail($sformatf("self-test run %0d: SELFTEST_STATUS 0x%08h, expected 0x%08h", run, status,
+                       SelftestPassed));
+      reg_read("STATUS", data);
+      if (data[0] != 1'b1 || data[5] != 1'b0)
+        fail($sformatf("STATUS 0x%08h after the self-test, IDLE high and SELFTEST_BUSY low expected", data));
+      reg_read("EVENT_STATUS", events);
+      $display("FIGURE self-test run %0d: EVENT_STATUS 0x%04h", run, events);
+      if (!events[SrcSelfTest]) fail("SELF_TEST event missing after the self-test");
+      if (!events[SrcTableError]) fail("TABLE_ERROR event missing after the corrupt table entry");
+      expect_vectors('{SrcSelfTest, SrcTableError});
+      clear_status(32'hFFFF);
+      drain_vectors();
+    end
+
+    // Faults found through the maintenance port change no ECC counter and log nothing, the
+    // corrupt table entry is counted once per run
+    foreach (counters[index]) begin
+      int unsigned added;
+      reg_read(counters[index], data);
+      added = data - baseline[counters[index]];
+      $display("FIGURE self-test twice: %s grew by %0d", counters[index], added);
+      if (counters[index] == "TABLE_UNCORRECTABLE" ? added != 2 : added != 0)
+        fail($sformatf("%s grew by %0d over two self-tests", counters[index], added));
+    end
+    reg_read("ERRLOG_KIND", data);
+    if (data != 0) fail($sformatf("ERRLOG_KIND 0x%08h after the self-test, empty expected", data));
+
+    // What it leaves: zero histogram words and empty table entries
+    for (int row = 0; row < 3; row++) maint_read_row(row);
+    for (int pixel = 0; pixel < 2; pixel++) begin
+      reg_read("LG", data, pixel);
+      if (data != regs.reg_table_reset["LG"])
+        fail($sformatf("LG[%0d] reads 0x%08h after the self-test, EMPTY expected", pixel, data));
+    end
+
+    // The block runs frames afterwards
+    sb.expect_no_cause = 1'b1;
+    setup_block(64, 16, 24);
+    scene_targets(0.5, 0.6);
+    start_frames();
+    run_frames(2);
+    stop_frames();
+    drain_block();
+    final_checks(1'b1);
+    check_record_count();
   endtask
 
   // A bad-parity event on lane 0 at a chosen rising edge
@@ -806,6 +1071,8 @@
       "corners": test_corners();
       "model": test_model();
       "registers": test_registers();
+      "registers_header": test_registers_header();
+      "selftest": test_selftest();
       "reset": test_reset();
       "ring": test_ring();
       "abort": test_abort();

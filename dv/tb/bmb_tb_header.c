@@ -1,0 +1,126 @@
+/* Register addresses of sw/bmb_tcspc_regs.h for the registers_header test, by the names of
+   the testbench's register map. A table's stride is the distance of its entries 0 and 1. */
+#include "bmb_tcspc_regs.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+typedef struct {
+  const char *name;
+  unsigned addr;
+  unsigned stride;
+} bmb_header_entry_t;
+
+#define REG(name, addr) {name, addr, 0u}
+#define TABLE(name, macro) {name, macro(0), macro(1) - macro(0)}
+#define LG_WORD(name, word) {name, BMB_LG(0, word), BMB_LG(1, word) - BMB_LG(0, word)}
+
+static const bmb_header_entry_t header_entries[] = {
+    REG("ID", BMB_ID),
+    REG("BUILD", BMB_BUILD),
+    REG("CTRL", BMB_CTRL),
+    REG("STATUS", BMB_STATUS),
+    REG("COARSE_SHOTS", BMB_COARSE_SHOTS),
+    REG("GAP_SHOTS", BMB_GAP_SHOTS),
+    REG("FINE_SHOTS", BMB_FINE_SHOTS),
+    REG("WINDOW_TICKS", BMB_WINDOW_TICKS),
+    REG("SEQ_LIMIT", BMB_SEQ_LIMIT),
+    REG("MARKER_TIMEOUT", BMB_MARKER_TIMEOUT),
+    REG("TS_PRESCALE", BMB_TS_PRESCALE),
+    REG("TIMESTAMP", BMB_TIMESTAMP),
+    REG("WATCHDOG", BMB_WATCHDOG),
+    REG("PEAK_K", BMB_PEAK_K),
+    REG("TAPS", BMB_PULSE_TAPS),
+    REG("FINE_K", BMB_FINE_K),
+    REG("FINE_SCALE", BMB_FINE_SCALE),
+    REG("FINE_SPAN", BMB_FINE_SPAN),
+    REG("IRQ_VECTOR", BMB_IRQ_VECTOR),
+    REG("IRQ_STATUS", BMB_IRQ_STATUS),
+    REG("EVENT_STATUS", BMB_EVENT_STATUS),
+    REG("EVENT_ENABLE", BMB_EVENT_ENABLE),
+    REG("RING_BASE", BMB_RING_BASE),
+    REG("RING_SIZE", BMB_RING_SIZE),
+    REG("RING_CTRL", BMB_RING_CTRL),
+    REG("RING_WPTR", BMB_RING_WPTR),
+    REG("RING_RPTR", BMB_RING_RPTR),
+    REG("RING_LEVEL", BMB_RING_LEVEL),
+    REG("RING_SENT", BMB_RING_SENT),
+    REG("RING_DROP_FULL", BMB_RING_DROP_FULL),
+    REG("RING_DROP_FIFO", BMB_RING_DROP_FIFO),
+    REG("RING_DROP_AGE", BMB_RING_DROP_AGE),
+    REG("RING_ERR_ADDR", BMB_RING_ERR_ADDR),
+    REG("RING_ERR_CAUSE", BMB_RING_ERR_CAUSE),
+    REG("REJ_PARITY", BMB_REJ_PARITY),
+    REG("REJ_PIXEL", BMB_REJ_PIXEL),
+    REG("REJ_WINDOW", BMB_REJ_WINDOW),
+    REG("REJ_PHASE", BMB_REJ_PHASE),
+    REG("REJ_FINE", BMB_REJ_FINE),
+    REG("ACCEPTED", BMB_ACCEPTED),
+    REG("DROPPED", BMB_DROPPED),
+    REG("MARKER_PARITY", BMB_MARKER_PARITY),
+    REG("SHOTS_LOST", BMB_SHOTS_LOST),
+    REG("FRAMES", BMB_FRAMES),
+    REG("DEGRADED_FRAMES", BMB_DEGRADED_FRAMES),
+    REG("TURNAROUND", BMB_TURNAROUND),
+    REG("DEADLINE_MISSES", BMB_DEADLINE_MISSES),
+    REG("ECC_CORRECTED", BMB_ECC_CORRECTED),
+    REG("ECC_UNCORRECTABLE", BMB_ECC_UNCORRECTABLE),
+    REG("WATCHDOGS", BMB_WATCHDOGS),
+    REG("TABLE_UPDATES", BMB_TABLE_UPDATES),
+    REG("TABLE_CORRECTED", BMB_TABLE_CORRECTED),
+    REG("TABLE_UNCORRECTABLE", BMB_TABLE_UNCORRECTABLE),
+    REG("SWEEPS", BMB_SWEEPS),
+    REG("SWEEP_MARKED", BMB_SWEEP_MARKED),
+    REG("ERRLOG_KIND", BMB_ERRLOG_KIND),
+    REG("ERRLOG_BANK", BMB_ERRLOG_BANK),
+    REG("ERRLOG_ROW", BMB_ERRLOG_ROW),
+    REG("ERRLOG_SYNDROME", BMB_ERRLOG_SYNDROME),
+    REG("ERRLOG_PIXEL", BMB_ERRLOG_PIXEL),
+    REG("ERRLOG_FRAME", BMB_ERRLOG_FRAME),
+    REG("MAINT_CTRL", BMB_MAINT_CTRL),
+    REG("MAINT_ADDR", BMB_MAINT_ADDR),
+    REG("MAINT_DATA0", BMB_MAINT_DATA0),
+    REG("MAINT_DATA1", BMB_MAINT_DATA1),
+    REG("MAINT_DATA2", BMB_MAINT_DATA2),
+    REG("MAINT_CHECK", BMB_MAINT_CHECK),
+    REG("MAINT_STATUS", BMB_MAINT_STATUS),
+    REG("MAINT_SYNDROME", BMB_MAINT_SYNDROME),
+    REG("INJECT_CTRL", BMB_INJECT_CTRL),
+    REG("INJECT_ADDR", BMB_INJECT_ADDR),
+    REG("INJECT_FLIP", BMB_INJECT_FLIP),
+    REG("INJECT_FLIP_HIGH", BMB_INJECT_FLIP_HIGH),
+    REG("INJECT_FOLD", BMB_INJECT_FOLD),
+    REG("SELFTEST_CTRL", BMB_SELFTEST_CTRL),
+    REG("SELFTEST_STATUS", BMB_SELFTEST_STATUS),
+    REG("LG_INJECT_CTRL", BMB_LG_INJECT_CTRL),
+    REG("LG_INJECT_FLIP", BMB_LG_INJECT_FLIP),
+    REG("LG_INJECT_FLIP_HIGH", BMB_LG_INJECT_FLIP_HIGH),
+    REG("LG_INJECT_FOLD", BMB_LG_INJECT_FOLD),
+    TABLE("LOSS", BMB_LOSS),
+    TABLE("WINDOW", BMB_WINDOW0),
+    TABLE("WINDOW_HIGH", BMB_WINDOW1),
+    TABLE("OFFSET", BMB_OFFSET),
+    TABLE("WALK", BMB_WALK),
+    TABLE("MAX_AGE", BMB_MAX_AGE),
+    TABLE("CONTEXT", BMB_CONTEXT0),
+    TABLE("CONTEXT_HIGH", BMB_CONTEXT1),
+    LG_WORD("LG", 0),
+    LG_WORD("LG_WORD1", 1),
+    LG_WORD("LG_WORD2", 2),
+    LG_WORD("LG_WORD3", 3),
+};
+
+int bmb_header_count(void) {
+  return (int)(sizeof header_entries / sizeof header_entries[0]);
+}
+
+const char *bmb_header_name(int index) { return header_entries[index].name; }
+
+int bmb_header_addr(int index) { return (int)header_entries[index].addr; }
+
+int bmb_header_stride(int index) { return (int)header_entries[index].stride; }
+
+#ifdef __cplusplus
+}
+#endif
