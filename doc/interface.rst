@@ -4,9 +4,9 @@ Interface specification
 Bamberg-TCSPC is seen from outside through five ports: two TDC event lanes, a shot-marker
 input, a 128-bit AXI4 write master into a host-owned result ring, a 32-bit APB4 register
 slave and one interrupt line. This document gives everything needed to drive and check the
-block from those ports. The register map itself is in :doc:`registers`, the ring in
-:doc:`result_store`, and the algorithms that turn histograms into records in :doc:`peak`
-and :doc:`fine`.
+block from those ports, including the complete register map. How the registers behave is
+described in :doc:`registers`, the ring in :doc:`result_store`, and the algorithms that turn
+histograms into records in :doc:`peak` and :doc:`fine`.
 
 Clock and reset
 ---------------
@@ -398,6 +398,400 @@ cycle are queued in source order over the following cycles. A vector that meets 
 queue is dropped and sets ``IRQ_STATUS.LOST``, except that a push and a pop in the same
 cycle both take place.
 
+Register map
+------------
+
+Every register is 32 bits wide at a word-aligned byte offset on the APB slave. Access: RW
+read/write, RO read-only, W1C write one to clear. "Idle" means the register can only be
+written while ``STATUS.IDLE`` is high, and "ring off" means only while
+``RING_CTRL.ENABLE`` is low. A write takes effect in the cycle after its access phase ("next
+cycle" in the last column), and the column also says what the write starts. Fields are
+given as bits, name and reset value. Bits outside the listed fields read as zero and are
+ignored on writes. The bus timing, the PSLVERR rules and the behaviour behind the registers
+are described in :doc:`registers`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 18 10 41 20
+
+   * - Address
+     - Name
+     - Access
+     - Fields (reset value)
+     - Write takes effect
+   * - 0x000
+     - ``ID``
+     - RO
+     - [31:0] 0x424D5443
+     - not writable
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - [7:0] ``Cfg.Pixels``, [11:8] log2 ``Cfg.CoarseBins``, [15:12] log2 ``Cfg.FineBins``,
+       [20:16] ``Cfg.CounterBits``
+     - not writable
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - [0] ENABLE (0)
+     - next cycle. Setting ENABLE is refused while the self-test runs
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - [0] IDLE, [1] CLEARED, [3:2] PHASE (0 idle, 1 coarse, 2 gap, 3 fine), [4]
+       RING_HALTED, [5] SELFTEST_BUSY, [27:16] FRAME. All zero in reset, IDLE and CLEARED
+       set after the power-up clear
+     - not writable
+   * - 0x010
+     - ``COARSE_SHOTS``
+     - RW idle
+     - [15:0] (400)
+     - next cycle
+   * - 0x014
+     - ``GAP_SHOTS``
+     - RW idle
+     - [15:0] (20)
+     - next cycle
+   * - 0x018
+     - ``FINE_SHOTS``
+     - RW idle
+     - [15:0] (1200)
+     - next cycle
+   * - 0x01C
+     - ``WINDOW_TICKS``
+     - RW idle
+     - [14:0] (16384)
+     - next cycle
+   * - 0x020
+     - ``SEQ_LIMIT``
+     - RW
+     - [15:0] (64)
+     - next cycle
+   * - 0x024
+     - ``MARKER_TIMEOUT``
+     - RW
+     - [23:0] cycles, 0 turns the timeout off (0)
+     - next cycle
+   * - 0x028
+     - ``TS_PRESCALE``
+     - RW
+     - [15:0] (4499)
+     - next cycle
+   * - 0x02C
+     - ``TIMESTAMP``
+     - RO
+     - [15:0] (0, then counting)
+     - not writable
+   * - 0x030
+     - ``WATCHDOG``
+     - RW
+     - [23:0] cycles, 0 turns the engine watchdogs and the ring response watchdog off
+       (1000000)
+     - next cycle
+   * - 0x040
+     - ``PEAK_K``
+     - RW idle
+     - [7:0] Q4.4 (0x50)
+     - next cycle
+   * - 0x044
+     - ``PULSE_TAPS``
+     - RW idle
+     - [7:0] tap 0 (1), [15:8] tap 1 (2), [23:16] tap 2 (1), [31:24] tap 3 (0)
+     - next cycle
+   * - 0x048
+     - ``FINE_K``
+     - RW idle
+     - [7:0] Q4.4 (0x30)
+     - next cycle
+   * - 0x04C
+     - ``FINE_SCALE``
+     - RW idle
+     - [15:0] Q0.16 (3072)
+     - next cycle
+   * - 0x050
+     - ``FINE_SPAN``
+     - RW idle
+     - [3:0] bins (4)
+     - next cycle
+   * - 0x060
+     - ``IRQ_VECTOR``
+     - RO, read pops
+     - [3:0] SOURCE, [5:4] CLASS, [31] VALID (0). An empty queue reads 0 and pops nothing
+     - not writable
+   * - 0x064
+     - ``IRQ_STATUS``
+     - RO, [8] W1C
+     - [4:0] COUNT (0 to 16), [8] LOST (sticky) (0)
+     - next cycle
+   * - 0x068
+     - ``EVENT_STATUS``
+     - W1C
+     - [15:0] one sticky bit per source (0)
+     - next cycle. An event in the same cycle wins
+   * - 0x06C
+     - ``EVENT_ENABLE``
+     - RW
+     - [15:0] one bit per source (0xFFFF)
+     - next cycle
+   * - 0x080
+     - ``RING_BASE``
+     - RW ring off
+     - [31:0] byte address (0)
+     - next cycle
+   * - 0x084
+     - ``RING_SIZE``
+     - RW ring off
+     - [4:0] log2 of the number of records (4)
+     - next cycle
+   * - 0x088
+     - ``RING_CTRL``
+     - RW
+     - [0] ENABLE (0)
+     - next cycle. Enabling also sets ``RING_RPTR`` and ``RING_WPTR`` to 0
+   * - 0x08C
+     - ``RING_WPTR``
+     - RO
+     - [20:0] (0)
+     - not writable
+   * - 0x090
+     - ``RING_RPTR``
+     - RW
+     - [20:0] (0)
+     - next cycle
+   * - 0x094
+     - ``RING_LEVEL``
+     - RW
+     - [20:0], 0 turns the threshold off (0)
+     - next cycle
+   * - 0x098
+     - ``RING_SENT``
+     - RO
+     - [31:0] (0)
+     - not writable
+   * - 0x09C
+     - ``RING_DROP_FULL``
+     - RO
+     - [31:0] (0)
+     - not writable
+   * - 0x0A0
+     - ``RING_DROP_FIFO``
+     - RO
+     - [31:0] (0)
+     - not writable
+   * - 0x0A4
+     - ``RING_DROP_AGE``
+     - RO
+     - [31:0] records dropped at commit for their age or a stale mark (0)
+     - not writable
+   * - 0x0A8
+     - ``RING_ERR_ADDR``
+     - RO
+     - [31:0] AWADDR of the burst that halted the ring (0)
+     - not writable
+   * - 0x0AC
+     - ``RING_ERR_CAUSE``
+     - RO
+     - [1:0] 0 none, 1 response timeout, 2 SLVERR, 3 DECERR (0). Cleared with
+       ``RING_ERR_ADDR`` when the ring is enabled
+     - not writable
+   * - 0x100 to 0x120
+     - ``REJ_PARITY``, ``REJ_PIXEL``, ``REJ_WINDOW``, ``REJ_PHASE``, ``REJ_FINE``,
+       ``ACCEPTED``, ``DROPPED``, ``MARKER_PARITY``, ``SHOTS_LOST``
+     - RO
+     - [31:0] ingress counters, in this order, 4 bytes apart (0)
+     - not writable
+   * - 0x124 to 0x138
+     - ``FRAMES``, ``DEGRADED_FRAMES``, ``TURNAROUND``, ``DEADLINE_MISSES``,
+       ``ECC_CORRECTED``, ``ECC_UNCORRECTABLE``
+     - RO
+     - [31:0] sequencer and accumulator counters, in this order, 4 bytes apart (0)
+     - not writable
+   * - 0x13C to 0x150
+     - ``WATCHDOGS``, ``TABLE_UPDATES``, ``TABLE_CORRECTED``, ``TABLE_UNCORRECTABLE``,
+       ``SWEEPS``, ``SWEEP_MARKED``
+     - RO
+     - [31:0] engine watchdog expiries, last-good table writes, corrected and uncorrectable
+       table reads, wrap sweeps started, entries and records marked stale by the sweep, in
+       this order, 4 bytes apart (0)
+     - not writable
+   * - 0x180
+     - ``ERRLOG_KIND``
+     - RW, any write clears the log, a read takes the snapshot
+     - [1:0] KIND (0 empty, 1 corrected, 2 double, 3 address), [3:2] SLICE, [4] HALF (0)
+     - next cycle. Clears the log and the snapshot
+   * - 0x184
+     - ``ERRLOG_BANK``
+     - RO, from the snapshot
+     - [2:0] (NO-SNAPSHOT, 0x80000004)
+     - not writable
+   * - 0x188
+     - ``ERRLOG_ROW``
+     - RO, from the snapshot
+     - [10:0] (NO-SNAPSHOT)
+     - not writable
+   * - 0x18C
+     - ``ERRLOG_SYNDROME``
+     - RO, from the snapshot
+     - [7:0] (NO-SNAPSHOT)
+     - not writable
+   * - 0x190
+     - ``ERRLOG_PIXEL``
+     - RO, from the snapshot
+     - [6:0] (NO-SNAPSHOT)
+     - not writable
+   * - 0x194
+     - ``ERRLOG_FRAME``
+     - RO, from the snapshot
+     - [11:0] ``STATUS.FRAME`` when the event was logged (NO-SNAPSHOT)
+     - not writable
+   * - 0x1C0
+     - ``MAINT_CTRL``
+     - RW idle
+     - [0] GO (write 1 to start, reads 0), [1] WRITE, [2] RAW (0)
+     - next cycle. GO starts a request
+   * - 0x1C4
+     - ``MAINT_ADDR``
+     - RW idle
+     - [10:0] ROW, [18:16] BANK (0)
+     - next cycle
+   * - 0x1C8
+     - ``MAINT_DATA0``
+     - RW idle
+     - [31:0] data bits 31:0 (0)
+     - next cycle
+   * - 0x1CC
+     - ``MAINT_DATA1``
+     - RW idle
+     - [31:0] data bits 63:32 (0)
+     - next cycle
+   * - 0x1D0
+     - ``MAINT_DATA2``
+     - RW idle
+     - [15:0] data bits 79:64 (0)
+     - next cycle
+   * - 0x1D4
+     - ``MAINT_CHECK``
+     - RW idle
+     - [7:0] slice 0, [15:8] slice 1, [23:16] slice 2 check bits (0)
+     - next cycle
+   * - 0x1D8
+     - ``MAINT_STATUS``
+     - RO
+     - [0] BUSY, [1] DONE, [6:4] CORRECTED, [10:8] UNCORRECTABLE, [14:12] ADDRESS, one bit
+       per slice (0)
+     - not writable
+   * - 0x1DC
+     - ``MAINT_SYNDROME``
+     - RO
+     - [7:0] slice 0, [15:8] slice 1, [23:16] slice 2 (0)
+     - not writable
+   * - 0x1E0
+     - ``INJECT_CTRL``
+     - RW
+     - [0] ARM, [5:4] SLICE (0)
+     - next cycle, or one cycle later for an ARM write that meets the clear of ARM
+   * - 0x1E4
+     - ``INJECT_ADDR``
+     - RW
+     - [10:0] ROW, [18:16] BANK (0)
+     - next cycle
+   * - 0x1E8
+     - ``INJECT_FLIP``
+     - RW
+     - [31:0] flip bits 31:0 of the 39-bit macro word (0)
+     - next cycle
+   * - 0x1EC
+     - ``INJECT_FLIP_HIGH``
+     - RW
+     - [6:0] flip bits 38:32 (0)
+     - next cycle
+   * - 0x1F0
+     - ``INJECT_FOLD``
+     - RW
+     - [13:0] flip of the folded address ``{bank, row}`` (0)
+     - next cycle
+   * - 0x200
+     - ``SELFTEST_CTRL``
+     - RW idle
+     - [0] GO (write 1 to start, reads 0) (0)
+     - next cycle. GO starts the self-test
+   * - 0x204
+     - ``SELFTEST_STATUS``
+     - RO
+     - [0] BUSY, [1] DONE, pass bits [8] CORRECTED, [9] DOUBLE, [10] ADDRESS, [11]
+       TABLE_CORRUPT, [12] TABLE_STALE, [13] CLEARED (0)
+     - not writable
+   * - 0x210
+     - ``LG_INJECT_CTRL``
+     - RW
+     - [0] ARM, [5:4] SLICE, [14:8] PIXEL (0)
+     - next cycle, or one cycle later for an ARM write that meets the clear of ARM
+   * - 0x214
+     - ``LG_INJECT_FLIP``
+     - RW
+     - [31:0] flip bits 31:0 of the 64-bit table macro word (0)
+     - next cycle
+   * - 0x218
+     - ``LG_INJECT_FLIP_HIGH``
+     - RW
+     - [31:0] flip bits 63:32 (0)
+     - next cycle
+   * - 0x21C
+     - ``LG_INJECT_FOLD``
+     - RW
+     - [6:0] flip of the folded pixel index (0)
+     - next cycle
+   * - 0x1000 + 4p
+     - ``LOSS[p]``
+     - RO, one wait state
+     - [23:0] loss counter of pixel p (0)
+     - not writable
+   * - 0x1400 + 8p
+     - ``WINDOW[p]`` word 0
+     - RO
+     - [13:0] BASE0, [14] VALID0, [17:16] TAG (0)
+     - not writable
+   * - 0x1404 + 8p
+     - ``WINDOW[p]`` word 1
+     - RO
+     - [13:0] BASE1, [14] VALID1 (0)
+     - not writable
+   * - 0x1800 + 4p
+     - ``OFFSET[p]``
+     - RW idle
+     - [15:0] signed Q8.8 ticks (0)
+     - next cycle
+   * - 0x1C00 + 4i
+     - ``WALK[i]``
+     - RW idle
+     - [15:0] signed Q8.8 ticks (0), i < 64
+     - next cycle
+   * - 0x2000 + 16p + 4w
+     - ``LG[p]`` word w
+     - RO, waits for the table
+     - last-good entry of pixel p, see `Last-good table`_. After reset word 0 reads EMPTY
+       and words 1 to 3 read NO-SNAPSHOT
+     - not writable
+   * - 0x2800 + 4p
+     - ``MAX_AGE[p]``
+     - RW
+     - [13:0] ticks (16383)
+     - next cycle, for every age check from then on
+   * - 0x3000 + 8p
+     - ``CONTEXT[p]`` word 0
+     - RO, one wait state
+     - [23:0] AMBIENT of the pixel's last peak search
+     - not writable
+   * - 0x3004 + 8p
+     - ``CONTEXT[p]`` word 1
+     - RO, one wait state
+     - [1:0] WIN_VALID, [3:2] TAG, [6:4] CAUSE, [7] SATURATED
+     - not writable
+
+The per-pixel tables hold ``Cfg.Pixels`` entries (p below the build's pixel count). After
+reset the context table is invalid, so ``CONTEXT`` has no defined value until the first peak
+search has written the pixel's entry.
+
 Aborted frames and watchdogs
 ----------------------------
 
@@ -541,8 +935,9 @@ after reset. No port takes a transfer while the logic behind it is in reset.
      - Record queue empty, ring disabled, pointers 0. Every last-good entry EMPTY, the
        snapshot invalid, the table SRAM not reset.
    * - Registers
-     - Reset values of :doc:`registers`. Error log empty, snapshot invalid, self-test idle
-       with no pass bit set.
+     - Reset values of the `Register map`_, including 16,383 in every ``MAX_AGE`` entry.
+       Error log empty and its snapshot invalid, so ``ERRLOG_BANK`` to ``ERRLOG_FRAME`` read
+       NO-SNAPSHOT. Both injections disarmed. Self-test idle with no pass bit set.
 
 Where requests meet
 -------------------

@@ -3,10 +3,32 @@ Registers and interrupts
 
 The register unit (``bmb_regs``) is a 32-bit APB4 slave. It holds the runtime
 configuration, which goes to the other units as one struct (``ctrl_t``), shows their
-counters and status, gives windows onto the per-pixel tables, keeps the ECC error log and
-drives the accumulator's maintenance port and error injection. It also owns the interrupt
-queue behind ``irq_o``. The error log, maintenance and injection registers sit in
-``bmb_regs_maint`` and the queue in ``bmb_irq_queue``.
+counters and status, gives windows onto the per-pixel tables and the last-good table, keeps
+the ECC error log and drives the accumulator's maintenance port and both error injections.
+It also runs the host self-test and owns the interrupt queue behind ``irq_o``. The address
+of every register, its reset value, its access and when a write takes effect are listed in
+the register map of :doc:`interface`. This document describes how the registers behave.
+
+The unit is split into modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - ``bmb_regs``
+     - APB transfer, decode of status and counters, table windows, table port arbiter
+   * - ``bmb_regs_config``
+     - configuration registers from ``CTRL`` to ``RING_LEVEL`` and their range checks
+   * - ``bmb_regs_tables``
+     - ``OFFSET``, ``WALK`` and ``MAX_AGE`` flop tables
+   * - ``bmb_regs_maint``
+     - error log and its snapshot, maintenance, histogram and table injection
+   * - ``bmb_selftest``
+     - the self-test sequence
+   * - ``bmb_irq_queue``
+     - event status, pending vectors and the 16-entry queue
 
 Every transfer is decoded in its setup phase. The read data, the error flag and the write
 target are registered there, so the access phase only drives flops. A read returns the
@@ -15,10 +37,20 @@ value the register had in the setup phase.
 Bus behaviour
 -------------
 
-``PREADY`` is high in the access phase, so a transfer takes two cycles. The one exception is
-a read of ``LOSS``, which takes one wait state: the pixel index goes to the ingress from the
-setup phase on, and its count arrives one cycle later. While the block is in reset
-``PREADY`` is low.
+``PREADY`` is high in the access phase, so a transfer takes two cycles. There are two
+exceptions:
+
+* A read of ``LOSS`` or ``CONTEXT`` takes one wait state. The pixel index goes to the
+  ingress or the fine estimator from the setup phase on, and the entry arrives one cycle
+  later.
+* A read of ``LG`` waits for the result store. In the first access cycle the unit asks for
+  the word on the table port, and ``PREADY`` rises in the cycle after the answer arrives.
+  Word 0 waits for the table SRAM, at most 300 cycles because the wrap sweep goes first.
+  Words 1 to 3 come from the result store's snapshot after a few cycles. The port is shared
+  with the self-test, so a read that meets a self-test request waits for that request to be
+  answered first.
+
+While the block is in reset ``PREADY`` is low.
 
 A transfer whose setup phase falls while the internal reset is asserted waits through the
 reset. Because the unit did not decode that setup phase, its first access cycle after the
@@ -29,331 +61,30 @@ the rules below, and a write takes effect once. A ``LOSS`` read in this situatio
 wait states. The same holds for a transfer whose access phase is cut by a reset.
 
 A write takes effect in the cycle after its access phase. So a read that directly follows a
-write sees the new value. Reads have no side effects, except that a read of ``IRQ_VECTOR``
-pops the interrupt queue. ``PPROT`` is ignored, and so are address bits 1:0. Bits outside
-the fields listed below are ignored on writes and read as zero.
+write sees the new value. Reads have no side effects, with three exceptions: a read of
+``IRQ_VECTOR`` pops the interrupt queue, a read of ``ERRLOG_KIND`` takes the error log
+snapshot, and a read of ``LG`` word 0 replaces the result store's table snapshot.
+``PPROT`` is ignored, and so are address bits 1:0. Bits outside the fields of the map are
+ignored on writes and read as zero.
 
 A transfer ends with ``PSLVERR`` high, and a write then has no effect, when any of these
 holds:
 
-* the address is not in the map below;
-* a table index is at or above the table's size (``LOSS``, ``WINDOW`` and ``OFFSET`` hold
-  ``Cfg.Pixels`` entries, ``WALK`` holds 64);
+* the address is not in the map;
+* a table index is at or above the table's size (``LOSS``, ``WINDOW``, ``OFFSET``, ``LG``,
+  ``MAX_AGE`` and ``CONTEXT`` hold ``Cfg.Pixels`` entries, ``WALK`` holds 64);
 * a write goes to a read-only register;
 * a write has ``PSTRB`` other than ``4'hF``;
 * a write goes to an idle-only register while ``STATUS.IDLE`` is low (sampled in the access
   phase);
-* a written value is out of range (see `Range checks`_).
+* a written value is out of range (see `Range checks`_);
+* a write sets ``CTRL.ENABLE`` while the self-test runs;
+* a write sets ``SELFTEST_CTRL.GO`` while ``CTRL.ENABLE`` is set.
 
-Register map
-------------
-
-Access: RW read/write, RO read-only, W1C write one to clear. "Idle" means the register can
-only be written while ``STATUS.IDLE`` is high. "Ring off" means it can only be written while
-``RING_CTRL.ENABLE`` is low.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 11 20 12 57
-
-   * - Address
-     - Name
-     - Access
-     - Fields (reset value)
-   * - 0x000
-     - ``ID``
-     - RO
-     - [31:0] 0x424D5443
-   * - 0x004
-     - ``BUILD``
-     - RO
-     - [7:0] ``Cfg.Pixels``, [11:8] log2 ``Cfg.CoarseBins``, [15:12] log2 ``Cfg.FineBins``,
-       [20:16] ``Cfg.CounterBits``
-   * - 0x008
-     - ``CTRL``
-     - RW
-     - [0] ENABLE (0)
-   * - 0x00C
-     - ``STATUS``
-     - RO
-     - [0] IDLE, [1] CLEARED, [3:2] PHASE (0 idle, 1 coarse, 2 gap, 3 fine), [4]
-       RING_HALTED, [5] SELFTEST_BUSY, [27:16] FRAME
-   * - 0x010
-     - ``COARSE_SHOTS``
-     - RW idle
-     - [15:0] (400)
-   * - 0x014
-     - ``GAP_SHOTS``
-     - RW idle
-     - [15:0] (20)
-   * - 0x018
-     - ``FINE_SHOTS``
-     - RW idle
-     - [15:0] (1200)
-   * - 0x01C
-     - ``WINDOW_TICKS``
-     - RW idle
-     - [14:0] (16384)
-   * - 0x020
-     - ``SEQ_LIMIT``
-     - RW
-     - [15:0] (64)
-   * - 0x024
-     - ``MARKER_TIMEOUT``
-     - RW
-     - [23:0] cycles, 0 turns the timeout off (0)
-   * - 0x028
-     - ``TS_PRESCALE``
-     - RW
-     - [15:0] (4499)
-   * - 0x02C
-     - ``TIMESTAMP``
-     - RO
-     - [15:0]
-   * - 0x030
-     - ``WATCHDOG``
-     - RW
-     - [23:0] cycles, 0 turns the engine watchdogs and the ring response watchdog off
-       (1000000)
-   * - 0x040
-     - ``PEAK_K``
-     - RW idle
-     - [7:0] Q4.4 (0x50)
-   * - 0x044
-     - ``PULSE_TAPS``
-     - RW idle
-     - [7:0] tap 0 (1), [15:8] tap 1 (2), [23:16] tap 2 (1), [31:24] tap 3 (0)
-   * - 0x048
-     - ``FINE_K``
-     - RW idle
-     - [7:0] Q4.4 (0x30)
-   * - 0x04C
-     - ``FINE_SCALE``
-     - RW idle
-     - [15:0] Q0.16 (3072)
-   * - 0x050
-     - ``FINE_SPAN``
-     - RW idle
-     - [3:0] bins (4)
-   * - 0x060
-     - ``IRQ_VECTOR``
-     - RO, read pops
-     - [3:0] SOURCE, [5:4] CLASS, [31] VALID. An empty queue reads 0 and pops nothing
-   * - 0x064
-     - ``IRQ_STATUS``
-     - RO, [8] W1C
-     - [4:0] COUNT (0 to 16), [8] LOST (sticky)
-   * - 0x068
-     - ``EVENT_STATUS``
-     - W1C
-     - [15:0] one sticky bit per source (0)
-   * - 0x06C
-     - ``EVENT_ENABLE``
-     - RW
-     - [15:0] one bit per source (0xFFFF)
-   * - 0x080
-     - ``RING_BASE``
-     - RW ring off
-     - [31:0] byte address (0)
-   * - 0x084
-     - ``RING_SIZE``
-     - RW ring off
-     - [4:0] log2 of the number of records (4)
-   * - 0x088
-     - ``RING_CTRL``
-     - RW
-     - [0] ENABLE (0)
-   * - 0x08C
-     - ``RING_WPTR``
-     - RO
-     - [20:0]
-   * - 0x090
-     - ``RING_RPTR``
-     - RW
-     - [20:0] (0)
-   * - 0x094
-     - ``RING_LEVEL``
-     - RW
-     - [20:0], 0 turns the threshold off (0)
-   * - 0x098
-     - ``RING_SENT``
-     - RO
-     - [31:0]
-   * - 0x09C
-     - ``RING_DROP_FULL``
-     - RO
-     - [31:0]
-   * - 0x0A0
-     - ``RING_DROP_FIFO``
-     - RO
-     - [31:0]
-   * - 0x0A4
-     - ``RING_DROP_AGE``
-     - RO
-     - [31:0] records dropped at commit for their age or a stale mark
-   * - 0x0A8
-     - ``RING_ERR_ADDR``
-     - RO
-     - [31:0] AWADDR of the burst that halted the ring
-   * - 0x0AC
-     - ``RING_ERR_CAUSE``
-     - RO
-     - [1:0] 0 none, 1 response timeout, 2 SLVERR, 3 DECERR. Cleared with ``RING_ERR_ADDR``
-       when the ring is enabled
-   * - 0x100 to 0x120
-     - ``REJ_PARITY``, ``REJ_PIXEL``, ``REJ_WINDOW``, ``REJ_PHASE``, ``REJ_FINE``,
-       ``ACCEPTED``, ``DROPPED``, ``MARKER_PARITY``, ``SHOTS_LOST``
-     - RO
-     - [31:0] ingress counters, in this order, 4 bytes apart
-   * - 0x124 to 0x138
-     - ``FRAMES``, ``DEGRADED_FRAMES``, ``TURNAROUND``, ``DEADLINE_MISSES``,
-       ``ECC_CORRECTED``, ``ECC_UNCORRECTABLE``
-     - RO
-     - [31:0] sequencer and accumulator counters, in this order, 4 bytes apart
-   * - 0x13C to 0x150
-     - ``WATCHDOGS``, ``TABLE_UPDATES``, ``TABLE_CORRECTED``, ``TABLE_UNCORRECTABLE``,
-       ``SWEEPS``, ``SWEEP_MARKED``
-     - RO
-     - [31:0] engine watchdog expiries, last-good table writes, corrected and uncorrectable
-       table reads, wrap sweeps started, entries and records marked stale by the sweep
-   * - 0x180
-     - ``ERRLOG_KIND``
-     - RW, any write clears the log
-     - [1:0] KIND (0 empty, 1 corrected, 2 double, 3 address), [3:2] SLICE, [4] HALF
-   * - 0x184
-     - ``ERRLOG_BANK``
-     - RO
-     - [2:0]
-   * - 0x188
-     - ``ERRLOG_ROW``
-     - RO
-     - [10:0]
-   * - 0x18C
-     - ``ERRLOG_SYNDROME``
-     - RO
-     - [7:0]
-   * - 0x190
-     - ``ERRLOG_PIXEL``
-     - RO
-     - [6:0]
-   * - 0x194
-     - ``ERRLOG_FRAME``
-     - RO
-     - [11:0] ``STATUS.FRAME`` when the event was logged
-   * - 0x1C0
-     - ``MAINT_CTRL``
-     - RW idle
-     - [0] GO (write 1 to start, reads 0), [1] WRITE, [2] RAW (0)
-   * - 0x1C4
-     - ``MAINT_ADDR``
-     - RW idle
-     - [10:0] ROW, [18:16] BANK (0)
-   * - 0x1C8
-     - ``MAINT_DATA0``
-     - RW idle
-     - [31:0] data bits 31:0 (0)
-   * - 0x1CC
-     - ``MAINT_DATA1``
-     - RW idle
-     - [31:0] data bits 63:32 (0)
-   * - 0x1D0
-     - ``MAINT_DATA2``
-     - RW idle
-     - [15:0] data bits 79:64 (0)
-   * - 0x1D4
-     - ``MAINT_CHECK``
-     - RW idle
-     - [7:0] slice 0, [15:8] slice 1, [23:16] slice 2 check bits (0)
-   * - 0x1D8
-     - ``MAINT_STATUS``
-     - RO
-     - [0] BUSY, [1] DONE, [6:4] CORRECTED, [10:8] UNCORRECTABLE, [14:12] ADDRESS, one bit
-       per slice
-   * - 0x1DC
-     - ``MAINT_SYNDROME``
-     - RO
-     - [7:0] slice 0, [15:8] slice 1, [23:16] slice 2
-   * - 0x1E0
-     - ``INJECT_CTRL``
-     - RW
-     - [0] ARM, [5:4] SLICE (0)
-   * - 0x1E4
-     - ``INJECT_ADDR``
-     - RW
-     - [10:0] ROW, [18:16] BANK (0)
-   * - 0x1E8
-     - ``INJECT_FLIP``
-     - RW
-     - [31:0] flip bits 31:0 of the 39-bit macro word (0)
-   * - 0x1EC
-     - ``INJECT_FLIP_HIGH``
-     - RW
-     - [6:0] flip bits 38:32 (0)
-   * - 0x1F0
-     - ``INJECT_FOLD``
-     - RW
-     - [13:0] flip of the folded address ``{bank, row}`` (0)
-   * - 0x200
-     - ``SELFTEST_CTRL``
-     - RW idle
-     - [0] GO (write 1 to start, reads 0)
-   * - 0x204
-     - ``SELFTEST_STATUS``
-     - RO
-     - [0] BUSY, [1] DONE, pass bits [8] CORRECTED, [9] DOUBLE, [10] ADDRESS, [11]
-       TABLE_CORRUPT, [12] TABLE_STALE, [13] CLEARED (0)
-   * - 0x210
-     - ``LG_INJECT_CTRL``
-     - RW
-     - [0] ARM, [5:4] SLICE, [14:8] PIXEL (0)
-   * - 0x214
-     - ``LG_INJECT_FLIP``
-     - RW
-     - [31:0] flip bits 31:0 of the 64-bit table macro word (0)
-   * - 0x218
-     - ``LG_INJECT_FLIP_HIGH``
-     - RW
-     - [31:0] flip bits 63:32 (0)
-   * - 0x21C
-     - ``LG_INJECT_FOLD``
-     - RW
-     - [6:0] flip of the folded pixel index (0)
-   * - 0x1000 + 4p
-     - ``LOSS[p]``
-     - RO, one wait state
-     - [23:0] loss counter of pixel p
-   * - 0x1400 + 8p
-     - ``WINDOW[p]`` word 0
-     - RO
-     - [13:0] BASE0, [14] VALID0, [17:16] TAG
-   * - 0x1404 + 8p
-     - ``WINDOW[p]`` word 1
-     - RO
-     - [13:0] BASE1, [14] VALID1
-   * - 0x1800 + 4p
-     - ``OFFSET[p]``
-     - RW idle
-     - [15:0] signed Q8.8 ticks (0)
-   * - 0x1C00 + 4i
-     - ``WALK[i]``
-     - RW idle
-     - [15:0] signed Q8.8 ticks (0), i < 64
-   * - 0x2000 + 16p + 4w
-     - ``LG[p]`` word w
-     - RO, word 0 waits
-     - last-good entry of pixel p, see :doc:`interface` (Last-good table)
-   * - 0x2800 + 4p
-     - ``MAX_AGE[p]``
-     - RW
-     - [13:0] ticks (16383), used from the cycle after the write
-   * - 0x3000 + 8p
-     - ``CONTEXT[p]`` word 0
-     - RO, one wait state
-     - [23:0] AMBIENT of the pixel's last peak search
-   * - 0x3004 + 8p
-     - ``CONTEXT[p]`` word 1
-     - RO, one wait state
-     - [1:0] WIN_VALID, [3:2] TAG, [6:4] CAUSE, [7] SATURATED
+``STATUS.IDLE`` is low while a frame or its estimation runs, and also while the self-test
+runs. So no idle-only register can be written during the self-test. In a 128-pixel build
+the index range of ``WINDOW`` and ``LG`` cannot be exceeded, because the address after the
+last entry belongs to the next table (``OFFSET[0]`` and ``MAX_AGE[0]``).
 
 Range checks
 ------------
@@ -378,7 +109,7 @@ A write of a value out of range ends with ``PSLVERR`` and changes nothing.
      - the ring is enabled, the value is below 4 or above 20, or the current ``RING_BASE``
        is not a multiple of ``16 << value``
    * - ``MAINT_CTRL``, ``MAINT_ADDR``, ``MAINT_DATA0`` to ``2``, ``MAINT_CHECK``
-     - ``MAINT_STATUS.BUSY`` is set
+     - ``MAINT_STATUS.BUSY`` is set, or the self-test runs
 
 Because both ring registers are checked against each other, ``RING_BASE`` is always aligned
 to the ring's size. To move a small ring to a larger size at an address that is only aligned
@@ -399,7 +130,11 @@ Interrupts
 ----------
 
 Each interrupt source ``s`` (the table in :doc:`interface`) has a one-cycle event input and
-a sticky bit ``EVENT_STATUS[s]``, which every event sets. A vector ``{class, source}`` is
+a sticky bit ``EVENT_STATUS[s]``, which every event sets. Sources 0 to 14 come from the other
+units through the top level, and source 15 (SELF_TEST) from the self-test inside this unit.
+The class of a vector follows from its source (``bmb_pkg::irq_class``): source 0 is a
+threshold, sources 1 to 3 are overflows, 15 is the self-test and the rest, 4 to 14, are
+errors. A vector ``{class, source}`` is
 queued for an event when ``EVENT_ENABLE[s]`` is set and the status bit was clear before, or
 is being cleared by a write in the same cycle. A storm of events therefore costs one queue
 entry until the host clears the bit. An event of a disabled source sets its status bit but
@@ -466,12 +201,21 @@ uncorrectable event (double or address) replaces a logged corrected event, and n
 replaces a logged uncorrectable event. Any write to ``ERRLOG_KIND`` clears the whole log.
 An event in the same cycle as the clear is logged.
 
+The log is read through a snapshot, so that the six registers always describe one event. A
+read of ``ERRLOG_KIND`` returns the live kind, slice and half and copies the rest of the log
+into the snapshot in the same cycle. ``ERRLOG_BANK`` to ``ERRLOG_FRAME`` then read the
+snapshot, even when a new event replaces the logged one in between. Reset and every write
+to ``ERRLOG_KIND`` clear the snapshot's valid bit, and without a valid snapshot these five
+registers read NO-SNAPSHOT (0x8000_0004). A handler therefore reads ``ERRLOG_KIND`` first,
+then the other five, and finally writes ``ERRLOG_KIND`` to clear the log.
+
 Maintenance
 -----------
 
 The maintenance registers give raw access to one accumulator word, through the port
 described in :doc:`accumulator`. They can be written only while ``STATUS.IDLE`` is high and
-``MAINT_STATUS.BUSY`` is low. A request is started by writing ``MAINT_CTRL`` with GO set,
+``MAINT_STATUS.BUSY`` is low, so never while the self-test runs, which uses the same port.
+A request that is still open when the self-test starts is finished first. A request is started by writing ``MAINT_CTRL`` with GO set,
 and WRITE and RAW select the operation. The request is held until the accumulator takes it,
 and ``MAINT_STATUS.BUSY`` stays set until its response arrives. Then DONE is set and the
 response's syndromes and flags are stored. A read also loads the response's data and check
@@ -496,10 +240,143 @@ by ``INJECT_CTRL.SLICE``: the 39 bits of the macro word are XORed with ``INJECT_
 cleared. The accumulator needs ARM low between two injections, so an ARM write in the cycle
 that clears ARM takes effect one cycle later.
 
+The ``LG_INJECT`` registers do the same for the last-good table. With
+``LG_INJECT_CTRL.ARM`` set, the result store alters the next write of the entry of
+``LG_INJECT_CTRL.PIXEL`` in slice ``LG_INJECT_CTRL.SLICE``: the 64 bits of the table macro
+word are XORed with ``LG_INJECT_FLIP`` and ``LG_INJECT_FLIP_HIGH``, and the check bits are
+computed over the pixel index XORed with ``LG_INJECT_FOLD``. ARM is cleared by the result
+store's report, with the same rule for an ARM write in that cycle.
+
+While the self-test runs it drives both injections itself. An injection the host has armed
+is held back and reaches the accumulator or the result store again when the self-test ends.
+
 Per-pixel tables
 ----------------
 
-``LOSS`` and ``WINDOW`` read the ingress tables of :doc:`ingress`. A table read returns the
-entry before or after a hardware update of the same cycle, never a mix. ``OFFSET`` and
-``WALK`` are the fine estimator's calibration tables, held here as flops and passed on in
-``ctrl_t``.
+``LOSS`` and ``WINDOW`` read the ingress tables of :doc:`ingress`, and ``CONTEXT`` reads the
+fine estimator's context table (:doc:`fine`). A table read returns the entry before or after
+a hardware update of the same cycle, never a mix. ``OFFSET`` and ``WALK`` are the fine
+estimator's calibration tables, held here as flops and passed on in ``ctrl_t``.
+
+``MAX_AGE`` holds a 14-bit maximum record age per pixel, also as flops (reset value 16,383),
+and goes to the result store in ``ctrl_t.max_age``. A write can be made at any time and is
+used by every age check from the cycle after it. The result store compares the age of a
+record at commit and of a table entry at a word-0 read with it (:doc:`interface`, Record
+age).
+
+``LG`` reads the last-good table, which the result store owns together with its snapshot
+and the error words (:doc:`interface`, Last-good table). The unit only forwards the pixel
+and word of a read as one request on the table port and returns the one answer it gets.
+
+Self-test
+---------
+
+A write of ``SELFTEST_CTRL`` with GO set, while ``STATUS.IDLE`` is high and ``CTRL.ENABLE``
+is low, starts the self-test. It clears DONE and the pass bits, sets
+``SELFTEST_STATUS.BUSY`` and ``STATUS.SELFTEST_BUSY``, and holds ``STATUS.IDLE`` low until it
+ends, so the block cannot be enabled and no idle-only register can be written meanwhile.
+If a host maintenance request is still open, the self-test waits for its response. It then
+runs the 20 steps below, one request at a time. Each step waits for its response, and for a
+write with a fault also for the injection report, before the next step starts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 30 20
+
+   * - Step
+     - Request
+     - Expected answer
+     - Pass bit
+   * - 0
+     - Maintenance write of the test pattern to bank 0 row 0, with one flipped bit (bit 0 of
+       slice 0)
+     -
+     -
+   * - 1
+     - Maintenance read of bank 0 row 0
+     - slice 0 corrected, no other flag, the pattern
+     - CORRECTED
+   * - 2
+     - Write of the pattern to row 1 with bits 0 and 1 of slice 0 flipped
+     -
+     -
+   * - 3
+     - Read of row 1
+     - slice 0 uncorrectable, no other flag
+     - DOUBLE
+   * - 4
+     - Write of the pattern to row 2 with bit 0 of the folded address flipped
+     -
+     -
+   * - 5
+     - Read of row 2
+     - slice 0 address error, no other flag
+     - ADDRESS
+   * - 6
+     - Table write of entry 0 with a good record stamped ``TIMESTAMP``, bits 0 and 1 of
+       slice 0 flipped
+     -
+     -
+   * - 7
+     - Table read of entry 0, word 0
+     - CORRUPT
+     - TABLE_CORRUPT
+   * - 8
+     - Table write of entry 1 with a good record stamped ``TIMESTAMP`` minus 16,384
+     -
+     -
+   * - 9
+     - Table read of entry 1, word 0
+     - STALE
+     - TABLE_STALE
+   * - 10 to 12
+     - Maintenance writes of zero to rows 0, 1 and 2
+     -
+     -
+   * - 13 to 15
+     - Reads of rows 0, 1 and 2
+     - no flag, zero data
+     - CLEARED
+   * - 16, 17
+     - Table invalidation of entries 0 and 1
+     -
+     -
+   * - 18, 19
+     - Table reads of entries 0 and 1, word 0
+     - EMPTY
+     - CLEARED
+
+The histogram requests use bank 0 and slice 0 through the maintenance port with the
+injection controls, and the table requests use the result store's table port and table
+injection. The data comparison covers the build's data bits (70 in the default build). The
+test pattern is 0xA5C3_5A3C_96E1_0F87_4B2D cut to those bits. The table records carry pixel
+0 or 1, frame 0, CAUSE 0, one valid return (range 12,345 mm, intensity 321, confidence 24)
+and the check code of ``bmb_pkg::record_check``. CLEARED is set only when all five of its
+checks hold.
+
+After the last step the self-test publishes the pass bits, sets DONE, clears BUSY and raises
+the SELF_TEST event, all in one cycle. A fully passed self-test reads 0x0000_3F02 in
+``SELFTEST_STATUS``. The host polls for DONE or waits for the SELF_TEST vector.
+
+On an idle block the self-test is busy for 176 cycles (``make test-top-selftest``). Each
+table request waits while the wrap sweep or a record update holds the table port, a word-0
+read up to 300 cycles, so a self-test that meets a sweep takes longer. An ``LG`` read by the
+host during the self-test is served between two of its requests.
+
+Side effects:
+
+* Bank 0 rows 0 to 2 of the histogram are zero afterwards, which is their cleared state.
+  Each holds one coarse word of pixel 0 (half 0, word groups 0 to 2), and the coarse half is
+  cleared after every peak search, so an idle block loses no counts.
+* Last-good entries 0 and 1 are empty afterwards, and the result store's table snapshot
+  belongs to entry 1. Their previous contents are lost.
+* The histogram faults are found by maintenance reads, which report in their response
+  only (:doc:`accumulator`, Maintenance port). They change neither ``ECC_CORRECTED``,
+  ``ECC_UNCORRECTABLE`` nor the error log, and raise no ECC event.
+* The corrupt table entry is counted in ``TABLE_UNCORRECTABLE`` and raises TABLE_ERROR when
+  step 7 reads it, as any table read would. The table writes are counted in
+  ``TABLE_UPDATES`` as the result store counts them.
+* The SELF_TEST event is raised once per run.
+
+Running the self-test twice back to back gives the same result (``make
+test-top-selftest``).

@@ -251,9 +251,24 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        against the double-precision model
      - range within 2 mm
    * - ``test-top-registers``
-     - Every register and table at its reset value, 38 PSLVERR cases, a storm, the full
-       queue and LOST, a vector 0 to 3 cycles before a pop on a full queue
+     - Every register and table at its reset value (the error log words NO-SNAPSHOT, then
+       zero from the snapshot of the empty log), 56 PSLVERR cases with the unchanged value
+       read back, both sides of every write limit, ``MAX_AGE`` written and read back, the
+       self-test refused while enabled or in a frame, a storm, the full queue and LOST, a
+       vector 0 to 3 cycles before a pop on a full queue
      - :doc:`registers`
+   * - ``test-top-registers_header``
+     - Every register of ``sw/bmb_tcspc_regs.h`` (addresses through ``dv/tb/bmb_tb_header.c``
+       and DPI-C) at the same address and stride as the testbench map, read at the header's
+       address without PSLVERR and compared with its reset value, tables at entries 0, 1 and
+       the last, ``LG`` words 1 to 3 before and after word 0
+     - :doc:`interface` (Register map, Last-good table)
+   * - ``test-top-selftest``
+     - Two self-tests back to back: refusals while it runs, all six pass bits and DONE, the
+       SELF_TEST and TABLE_ERROR vectors, ECC counters and log unchanged,
+       ``TABLE_UNCORRECTABLE`` once per run, zero histogram rows and EMPTY entries
+       afterwards, then two frames
+     - :doc:`registers` (Self-test)
    * - ``test-top-irq_clear``
      - A parity event whose ``EVENT_STATUS`` bit is set meets the host's W1C write of that
        bit in the cycle it takes effect, and one cycle before and after
@@ -339,8 +354,8 @@ Seed 1, every assertion on.
        retry with the background moved by one step, all for a confidence one step apart
      - within 2 mm
    * - ``test-top-registers``
-     - event to ``irq_o`` 5 cycles, IRQ_VECTOR setup phase to ``irq_o`` low 2 cycles; 38
-       PSLVERR cases; on a full queue a vector three or two cycles before a pop is dropped
+     - event to ``irq_o`` 5 cycles, IRQ_VECTOR setup phase to ``irq_o`` low 2 cycles; 56
+       PSLVERR cases and 13 writes at a limit; on a full queue a vector three or two cycles before a pop is dropped
        with LOST set, one cycle before or in the pop's cycle it is queued
      -
    * - ``test-top-irq_clear``
@@ -457,13 +472,18 @@ that decides it.
        each. Seen none. :doc:`sequencer` (Limitations) states this gap. Everything else in
        the test passes.
      - :doc:`interface`, Records
+   * - ``top-registers_header``, ``top-selftest``
+     - Reads of ``LG`` and the table steps of the self-test. Expected an answer on the
+       last-good table port. Seen none, because the result store does not build the table
+       yet.
+     - :doc:`interface`, Last-good table and Self-test
 
 Not covered
 -----------
 
 These parts of the plan are not in the top-level tests yet: the ECC injection campaign
 (one fault of each kind per pixel and frame), stuck address bits, the ``INJECT`` registers
-and the maintenance port, the self-test, lost markers across a frame boundary and the
+and the maintenance port, lost markers across a frame boundary and the
 re-grid rule (modelled by the tracker, not driven), the watchdog, the wrap sweep and the
 last-good table with its freshness check, ring re-enable with bursts outstanding, and the
 10,000-pixel accuracy run, which belongs to the fine estimator's testbench. The frame
