@@ -18,7 +18,9 @@ The unit is split into modules:
    * - Module
      - Contents
    * - ``bmb_regs``
-     - APB transfer, decode of status and counters, table windows, table port arbiter
+     - APB transfer, decode of status and counters, table windows
+   * - ``bmb_regs_port``
+     - last-good table port, shared by ``LG`` reads and the self-test
    * - ``bmb_regs_config``
      - configuration registers from ``CTRL`` to ``RING_LEVEL`` and their range checks
    * - ``bmb_regs_tables``

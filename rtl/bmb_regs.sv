@@ -4,8 +4,9 @@
 // effect in the cycle after it. LOSS and CONTEXT reads take one wait state, and LG reads wait
 // for the result store's answer on the table port, which they share with the self-test. An
 // access phase whose setup phase fell in reset gets one wait state in which it is decoded
-// again. The flop tables sit in bmb_regs_tables, the error log, maintenance and injection
-// registers in bmb_regs_maint, the self-test in bmb_selftest and the queue in bmb_irq_queue.
+// again. The configuration sits in bmb_regs_config, the flop tables in bmb_regs_tables, the
+// table port in bmb_regs_port, the error log, maintenance and injection registers in
+// bmb_regs_maint, the self-test in bmb_selftest and the queue in bmb_irq_queue.
 module bmb_regs
   import bmb_pkg::*;
 #(
@@ -134,8 +135,6 @@ module bmb_regs
   localparam int unsigned SelftestPassLow = 8;
   localparam int unsigned IrqVectorValidBit = 31;
   localparam int unsigned IrqLostBit = 8;
-  localparam logic PortHost = 1'b0;
-  localparam logic PortSelftest = 1'b1;
 
   typedef enum logic [4:0] {
     WrNone,
@@ -149,109 +148,102 @@ module bmb_regs
     WrSelftest
   } target_e;
 
-  typedef enum logic [1:0] {
-    PortFree,
-    PortPresent,
-    PortWait
-  } port_state_e;
-
   // Configuration registers
-  ctrl_t                                            config_ctrl;
-  logic        [    IrqSources-1:0]                 event_enable;
-  data_t                                            config_read_value;
-  logic                                             config_mapped;
-  logic                                             config_idle_only;
-  logic                                             config_value_ok;
+  ctrl_t                                           config_ctrl;
+  logic       [    IrqSources-1:0]                 event_enable;
+  data_t                                           config_read_value;
+  logic                                            config_mapped;
+  logic                                            config_idle_only;
+  logic                                            config_value_ok;
 
   // Flop tables
-  logic        [     PixelsMax-1:0][          15:0] table_offset;
-  logic        [   WalkEntries-1:0][          15:0] table_walk;
-  logic        [     PixelsMax-1:0][MaxAgeBits-1:0] table_max_age;
-  logic        [              15:0]                 offset_read;
-  logic        [              15:0]                 walk_read;
-  logic        [    MaxAgeBits-1:0]                 max_age_read;
+  logic       [     PixelsMax-1:0][          15:0] table_offset;
+  logic       [   WalkEntries-1:0][          15:0] table_walk;
+  logic       [     PixelsMax-1:0][MaxAgeBits-1:0] table_max_age;
+  logic       [              15:0]                 offset_read;
+  logic       [              15:0]                 walk_read;
+  logic       [    MaxAgeBits-1:0]                 max_age_read;
 
   // Interrupts
-  logic        [    IrqSources-1:0]                 irq_events;
-  logic        [    IrqSources-1:0]                 event_status;
-  logic        [    IrqSources-1:0]                 status_clear;
-  logic                                             head_valid;
-  irq_vec_t                                         head;
-  logic        [QueueCountBits-1:0]                 queue_count;
-  logic                                             lost;
-  logic                                             lost_clear;
-  logic                                             pop;
+  logic       [    IrqSources-1:0]                 irq_events;
+  logic       [    IrqSources-1:0]                 event_status;
+  logic       [    IrqSources-1:0]                 status_clear;
+  logic                                            head_valid;
+  irq_vec_t                                        head;
+  logic       [QueueCountBits-1:0]                 queue_count;
+  logic                                            lost;
+  logic                                            lost_clear;
+  logic                                            pop;
 
   // Self-test
-  logic                                             idle;
-  logic                                             selftest_start;
-  logic                                             selftest_busy;
-  logic                                             selftest_done;
-  logic        [               5:0]                 selftest_pass;
-  logic                                             selftest_event;
-  logic                                             st_maint_valid;
-  maint_req_t                                       st_maint_req;
-  inject_t                                          st_inject;
-  logic                                             st_lg_valid;
-  lg_req_t                                          st_lg_req;
-  lg_inject_t                                       st_lg_inject;
+  logic                                            idle;
+  logic                                            selftest_start;
+  logic                                            selftest_busy;
+  logic                                            selftest_done;
+  logic       [               5:0]                 selftest_pass;
+  logic                                            selftest_event;
+  logic                                            st_maint_valid;
+  maint_req_t                                      st_maint_req;
+  inject_t                                         st_inject;
+  logic                                            st_lg_valid;
+  lg_req_t                                         st_lg_req;
+  lg_inject_t                                      st_lg_inject;
 
   // Host maintenance and injection
-  logic                                             host_maint_valid;
-  maint_req_t                                       host_maint_req;
-  logic                                             host_maint_busy;
-  inject_t                                          host_inject;
-  lg_inject_t                                       host_lg_inject;
+  logic                                            host_maint_valid;
+  maint_req_t                                      host_maint_req;
+  logic                                            host_maint_busy;
+  inject_t                                         host_inject;
+  lg_inject_t                                      host_lg_inject;
 
   // Table port, shared by LG reads and the self-test
-  port_state_e                                      port_state_q;
-  logic                                             port_owner_q;
-  lg_req_t                                          port_req_q;
-  logic                                             apb_lg_valid;
-  lg_req_t                                          apb_lg_req;
-  logic                                             port_taken;
-  logic                                             port_answered;
+  logic                                            apb_lg_valid;
+  lg_req_t                                         apb_lg_req;
+  logic                                            host_lg_taken;
+  logic                                            host_lg_answer;
+  logic                                            st_lg_taken;
+  logic                                            st_lg_answer;
 
   // APB transfer state
-  logic                                             setup;
-  logic                                             access;
-  logic                                             decode;
-  logic                                             decoded_q;
-  logic                                             done;
-  logic                                             write_done;
-  data_t                                            prdata_q;
-  logic                                             error_q;
-  logic                                             idle_check_q;
-  target_e                                          target_q;
-  logic        [TableIndexBits-1:0]                 index_q;
-  logic                                             pop_q;
-  logic                                             slow_read_q;
-  logic                                             slow_wait_q;
-  logic                                             ctx_read_q;
-  logic                                             ctx_word_q;
-  logic                                             lg_read_q;
-  logic                                             lg_asked_q;
-  logic                                             lg_done_q;
-  logic        [     PixelBits-1:0]                 lg_pixel_q;
-  logic        [               1:0]                 lg_word_q;
+  logic                                            setup;
+  logic                                            access;
+  logic                                            decode;
+  logic                                            decoded_q;
+  logic                                            done;
+  logic                                            write_done;
+  data_t                                           prdata_q;
+  logic                                            error_q;
+  logic                                            idle_check_q;
+  target_e                                         target_q;
+  logic       [TableIndexBits-1:0]                 index_q;
+  logic                                            pop_q;
+  logic                                            slow_read_q;
+  logic                                            slow_wait_q;
+  logic                                            ctx_read_q;
+  logic                                            ctx_word_q;
+  logic                                            lg_read_q;
+  logic                                            lg_asked_q;
+  logic                                            lg_done_q;
+  logic       [     PixelBits-1:0]                 lg_pixel_q;
+  logic       [               1:0]                 lg_word_q;
 
   // Setup-phase decode
-  addr_t                                            addr;
-  logic        [TableIndexBits-1:0]                 index;
-  logic        [     PixelBits-1:0]                 lg_pixel;
-  data_t                                            read_value;
-  data_t                                            ctx_value;
-  logic                                             mapped;
-  logic                                             value_ok;
-  logic                                             idle_only;
-  target_e                                          target;
-  logic                                             lg_read;
-  logic                                             ctx_read;
-  data_t                                            maint_read_value;
-  logic                                             maint_mapped;
-  logic                                             maint_writable;
-  logic                                             maint_idle_only;
-  logic                                             maint_value_ok;
+  addr_t                                           addr;
+  logic       [TableIndexBits-1:0]                 index;
+  logic       [     PixelBits-1:0]                 lg_pixel;
+  data_t                                           read_value;
+  data_t                                           ctx_value;
+  logic                                            mapped;
+  logic                                            value_ok;
+  logic                                            idle_only;
+  target_e                                         target;
+  logic                                            lg_read;
+  logic                                            ctx_read;
+  data_t                                           maint_read_value;
+  logic                                            maint_mapped;
+  logic                                            maint_writable;
+  logic                                            maint_idle_only;
+  logic                                            maint_value_ok;
 
   assign addr = {paddr_i[ApbAddrBits-1:2], 2'b00};
   assign index = paddr_i[TableSelectLow-1:2];
@@ -476,10 +468,10 @@ module bmb_regs
           prdata_q    <= ctx_read_q ? ctx_value : data_t'(loss_rd_count_i);
           slow_wait_q <= 1'b1;
         end
-        if (apb_lg_valid && port_taken) begin
+        if (host_lg_taken) begin
           lg_asked_q <= 1'b1;
         end
-        if (port_answered && (port_owner_q == PortHost)) begin
+        if (host_lg_answer) begin
           prdata_q  <= lg_rsp_i.data;
           lg_done_q <= 1'b1;
         end
@@ -504,8 +496,7 @@ module bmb_regs
     end
   end
 
-  // Table port. One request is open at a time, and its owner keeps it until the response.
-  // The request is copied when the port is granted, so it stays stable until taken.
+  // Table port, shared with the self-test
   assign apb_lg_valid = access && decoded_q && lg_read_q && !lg_asked_q;
 
   always_comb begin
@@ -515,44 +506,24 @@ module bmb_regs
     apb_lg_req.word  = lg_word_q;
   end
 
-  assign port_taken = (port_state_q == PortPresent) && lg_req_ready_i;
-  assign port_answered = lg_rsp_valid_i && (port_taken || (port_state_q == PortWait));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      port_state_q <= PortFree;
-      port_owner_q <= PortHost;
-      port_req_q   <= '0;
-    end else begin
-      unique case (port_state_q)
-        PortFree: begin
-          if (apb_lg_valid) begin
-            port_owner_q <= PortHost;
-            port_req_q   <= apb_lg_req;
-            port_state_q <= PortPresent;
-          end else if (st_lg_valid) begin
-            port_owner_q <= PortSelftest;
-            port_req_q   <= st_lg_req;
-            port_state_q <= PortPresent;
-          end
-        end
-        PortPresent: begin
-          if (port_taken) begin
-            port_state_q <= lg_rsp_valid_i ? PortFree : PortWait;
-          end
-        end
-        PortWait: begin
-          if (lg_rsp_valid_i) begin
-            port_state_q <= PortFree;
-          end
-        end
-        default: port_state_q <= PortFree;
-      endcase
-    end
-  end
-
-  assign lg_req_valid_o = port_state_q == PortPresent;
-  assign lg_req_o = port_req_q;
+  bmb_regs_port #(
+      .lg_req_t(lg_req_t)
+  ) u_port (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .host_valid_i     (apb_lg_valid),
+      .host_req_i       (apb_lg_req),
+      .host_taken_o     (host_lg_taken),
+      .host_answer_o    (host_lg_answer),
+      .selftest_valid_i (st_lg_valid),
+      .selftest_req_i   (st_lg_req),
+      .selftest_taken_o (st_lg_taken),
+      .selftest_answer_o(st_lg_answer),
+      .lg_req_valid_o   (lg_req_valid_o),
+      .lg_req_o         (lg_req_o),
+      .lg_req_ready_i   (lg_req_ready_i),
+      .lg_rsp_valid_i   (lg_rsp_valid_i)
+  );
 
   // Configuration registers
   bmb_regs_config u_config (
@@ -651,8 +622,8 @@ module bmb_regs
       .inject_done_i    (inject_done_i && selftest_busy),
       .lg_req_valid_o   (st_lg_valid),
       .lg_req_o         (st_lg_req),
-      .lg_req_ready_i   (port_taken && (port_owner_q == PortSelftest)),
-      .lg_rsp_valid_i   (port_answered && (port_owner_q == PortSelftest)),
+      .lg_req_ready_i   (st_lg_taken),
+      .lg_rsp_valid_i   (st_lg_answer),
       .lg_rsp_i         (lg_rsp_i),
       .lg_inject_o      (st_lg_inject),
       .lg_inject_done_i (lg_inject_done_i && selftest_busy)
@@ -714,14 +685,6 @@ module bmb_regs
       irq_o
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> prdata_o[IrqVectorValidBit]);
-  // Table port handshake and ownership
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lg_req_valid_o && !lg_req_ready_i |=> lg_req_valid_o && $stable(
-      lg_req_o
-  ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lg_rsp_valid_i |-> port_state_q != PortFree);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lg_read_q && !lg_done_q |-> !done);
   // The self-test never runs beside a frame or a host maintenance request
   assert property (@(posedge clk_i) disable iff (!rst_ni) selftest_busy |-> !config_ctrl.enable);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(host_maint_valid && st_maint_valid));

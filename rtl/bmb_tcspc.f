@@ -27,6 +27,7 @@ bmb_result.sv
 bmb_irq_queue.sv
 bmb_regs_config.sv
 bmb_regs_tables.sv
+bmb_regs_port.sv
 bmb_regs_maint.sv
 bmb_selftest.sv
 bmb_regs.sv

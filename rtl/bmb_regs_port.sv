@@ -1,0 +1,97 @@
+// Last-good table port of the register unit, shared by host LG reads and the self-test. One
+// request is open at a time and its owner keeps the port until the one response. A waiting
+// host read goes first. The request is copied when the port is granted, so it stays stable
+// until the result store takes it.
+module bmb_regs_port
+  import bmb_pkg::*;
+#(
+    parameter type lg_req_t = bmb_pkg::lg_req_t
+) (
+    input  logic    clk_i,
+    input  logic    rst_ni,
+    input  logic    host_valid_i,
+    input  lg_req_t host_req_i,
+    output logic    host_taken_o,
+    output logic    host_answer_o,
+    input  logic    selftest_valid_i,
+    input  lg_req_t selftest_req_i,
+    output logic    selftest_taken_o,
+    output logic    selftest_answer_o,
+    output logic    lg_req_valid_o,
+    output lg_req_t lg_req_o,
+    input  logic    lg_req_ready_i,
+    input  logic    lg_rsp_valid_i
+);
+
+  localparam logic OwnerHost = 1'b0;
+  localparam logic OwnerSelftest = 1'b1;
+
+  typedef enum logic [1:0] {
+    PortFree,
+    PortPresent,
+    PortWait
+  } port_state_e;
+
+  port_state_e state_q;
+  logic        owner_q;
+  lg_req_t     req_q;
+  logic        taken;
+  logic        answered;
+
+  assign taken    = (state_q == PortPresent) && lg_req_ready_i;
+  assign answered = lg_rsp_valid_i && (taken || (state_q == PortWait));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= PortFree;
+      owner_q <= OwnerHost;
+      req_q   <= '0;
+    end else begin
+      unique case (state_q)
+        PortFree: begin
+          if (host_valid_i) begin
+            owner_q <= OwnerHost;
+            req_q   <= host_req_i;
+            state_q <= PortPresent;
+          end else if (selftest_valid_i) begin
+            owner_q <= OwnerSelftest;
+            req_q   <= selftest_req_i;
+            state_q <= PortPresent;
+          end
+        end
+        PortPresent: begin
+          if (taken) begin
+            state_q <= lg_rsp_valid_i ? PortFree : PortWait;
+          end
+        end
+        PortWait: begin
+          if (lg_rsp_valid_i) begin
+            state_q <= PortFree;
+          end
+        end
+        default: state_q <= PortFree;
+      endcase
+    end
+  end
+
+  assign lg_req_valid_o    = state_q == PortPresent;
+  assign lg_req_o          = req_q;
+  assign host_taken_o      = taken && (owner_q == OwnerHost);
+  assign host_answer_o     = answered && (owner_q == OwnerHost);
+  assign selftest_taken_o  = taken && (owner_q == OwnerSelftest);
+  assign selftest_answer_o = answered && (owner_q == OwnerSelftest);
+
+  // Assertions
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lg_req_valid_o && !lg_req_ready_i |=> lg_req_valid_o && $stable(
+      lg_req_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lg_rsp_valid_i |-> state_q != PortFree);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      selftest_valid_i && !selftest_taken_o |=> selftest_valid_i && $stable(
+      selftest_req_i
+  ));
+`endif
+
+endmodule
