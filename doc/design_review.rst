@@ -24,8 +24,8 @@ current design. A row whose test does not exist yet says so.
      - An abort rejects events, drains, clears the half with the clear engine, and starts
        the next frame at the first marker after the clear.
      - ``make test-top-abort``: the invariants hold across aborts in the coarse phase, the
-       gap and the fine phase, but the records with cause sequence are not built yet, so
-       the test is a known failure
+       gap and the fine phase, and every pixel of each aborted frame gets one record with
+       cause sequence
    * - R2
      - The wrap sweep undoes its own stale mark two sweeps later, and marking at exactly
        half the wrap leaves no margin for the sweep's duration.

@@ -180,12 +180,57 @@ block is enabled. An estimation of the previous frame that is already under way 
 Its deadline is the gap start of the next frame. If none follows, it ends on its own. A
 marker that arrives while no frame runs has its ``jump`` flag ignored and can start a frame.
 
-Timestamp
----------
+Records of an aborted frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every pixel of an aborted frame gets one record with cause sequence. In the cycle after the
+abort the sequencer puts the frame's number, timestamp, degraded flag and stale mark into a
+four-entry abort queue (``bmb_seq_abort_queue``). When the fine estimator is free, the
+oldest entry is handed to it with ``fine_start_o`` and ``fine_frame_o.aborted`` set, and no
+scan is started. The estimator then sends one record per pixel in pixel order, with both
+returns zero, saturation clear and the queued frame's fields, without reading a scan word.
+These runs take no deadline and count no miss, and the tail deadline does not cut them.
+
+The queue keeps the order in which frames ended or were aborted. An estimation that is
+running or still waiting for the scan engine when a frame is aborted sends its records
+first. The queue counts how many of its entries are older than the pending fine job, and
+that job starts only once they have gone. For example, when frame 6 ends and frame 7 is
+aborted in its coarse phase while frame 6 is still being estimated, the records of frame 6
+come first and then the 128 sequence records of frame 7.
+
+A frame starts only while the queue has a free entry, so an abort always finds room. The
+queue can only fill when four frames in a row are aborted while one long estimation runs.
+The next frame then waits for the first queued frame to be sent. Two aborts close together,
+a marker timeout and an abort after ``CTRL.ENABLE`` was cleared are queued in the same way,
+and ``STATUS.IDLE`` stays low until the queue is empty.
+
+Timestamp and wrap sweep
+------------------------
 
 ``timestamp_o`` is a 16-bit counter, 0 after reset, that advances once every
 ``TS_PRESCALE + 1`` cycles and wraps. A frame's timestamp is the counter value in the cycle
 of the frame's first marker.
+
+``ts_sweep_o`` is high for one cycle whenever the timestamp has just advanced onto a
+multiple of 32,768 (to 0 or to 32,768), in the first cycle that ``timestamp_o`` shows the
+new value. In that cycle the sequencer marks stale every frame timestamp it holds whose age
+``(timestamp - frame timestamp) mod 2^16`` is 16,384 ticks or more: the running frame, the
+frame that has ended and waits for its estimation, and every entry of the abort queue. The
+mark is passed on in ``fine_frame_o.stale`` and never goes away. A copy made in the sweep
+cycle already carries the mark, so a frame handed to the fine estimator in that cycle
+cannot miss it. Between two sweeps a held timestamp ages by at most 32,768 ticks, so a
+frame that reaches an age of 16,384 is marked before its age can wrap.
+
+Watchdogs
+---------
+
+The sequencer runs one watchdog per engine, in the engine's tracker (``bmb_seq_tracker``).
+While the engine's busy flag is high, it counts the cycles since the engine's last progress
+pulse (``peak_progress_i``, ``fine_progress_i``). When the count reaches
+``ctrl_i.watchdog_cycles``, the tracker pulses ``peak_watchdog_o`` or ``fine_watchdog_o``,
+the expiry is counted in ``watchdogs`` and ``evt_watchdog_o`` pulses, and the count starts
+again from zero. A limit of 0 turns both watchdogs off. The engines' handling of the pulse
+is described in :doc:`peak` and :doc:`fine`.
 
 Power-up
 --------
@@ -206,8 +251,8 @@ Status
    * - ``phase``
      - Phase of the running frame, idle when none runs
    * - ``idle``
-     - No frame, tail, job, scan, clear, peak search or estimation, both halves free and
-       the power-up clear done
+     - No frame, tail, job, queued abort, scan, clear, peak search or estimation, both
+       halves free and the power-up clear done
    * - ``cleared``
      - The power-up clear has finished
    * - ``frame``
@@ -223,6 +268,8 @@ Status
        including searches cut by their deadline
    * - ``deadline_misses``
      - Peak search and fine estimation deadlines missed (32 bits, wraps)
+   * - ``watchdogs``
+     - Watchdog expiries of both engines (32 bits, wraps)
 
 Neighbour rules
 ---------------
@@ -239,13 +286,35 @@ The sequencer itself never starts a scan or a clear while the engine is busy, ne
 the peak search and the fine estimator in the same cycle, and never clears a half that is
 being scanned.
 
+Structure
+---------
+
+``bmb_seq`` holds the marker decision, the half jobs and the launch rules. Its parts are in
+submodules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Contents
+   * - ``bmb_seq_timestamp``
+     - Prescaler, timestamp and sweep pulse
+   * - ``bmb_seq_bounds``
+     - Frozen frame bounds and the index and phase of a marker
+   * - ``bmb_seq_halves``
+     - Drain counters of both halves and the scan and clear trackers
+   * - ``bmb_seq_tracker``
+     - One per engine: the run from start to busy falling, the deadline request and the
+       watchdog
+   * - ``bmb_seq_abort_queue``
+     - Aborted frames waiting for their sequence records
+   * - ``bmb_seq_stats``
+     - Turnaround and the status counters
+
 Limitations
 -----------
 
-* Every pixel of an aborted frame should get a record with cause sequence. The sequencer
-  does not yet produce these records, so an aborted frame currently leaves no records.
-* The wrap sweep does not reach the frame timestamps held by the sequencer, so a frame
-  timestamp handed to the fine estimator is never marked stale.
-* If half 0 still has a clear waiting at a gap start, or half 1 still has an unstarted job
-  at a frame end, that frame gets no peak search or no estimation. This needs a clear or a
-  scan that outlasts a whole phase and is not expected with the specified phase lengths.
+If half 0 still has a clear waiting at a gap start, or half 1 still has an unstarted job at
+a frame end, that frame gets no peak search or no estimation. This needs a clear or a scan
+that outlasts a whole phase and is not expected with the specified phase lengths.

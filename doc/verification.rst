@@ -275,8 +275,9 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        frame while both lanes stay busy. ``EVENT_STATUS`` clear 100 cycles before the
        timeout, events rejected after it, ``irq_o`` and a MARKER_TIMEOUT vector, then
        ``CTRL.ENABLE`` cleared and ``STATUS.IDLE`` within the bound, then two ordinary
-       frames with every checker. Events are held off 16 cycles either side of the timeout,
-       so its exact cycle is not judged.
+       frames with every checker, and one record with cause sequence for every pixel of the
+       timed-out frame. Events are held off 16 cycles either side of the timeout, so its
+       exact cycle is not judged.
      - ``STATUS.IDLE`` at most 4,112 cycles after the last marker: the timeout, the clear
        of half 0 (at most the 2,048 cycles of the power-up clear) and 64 cycles for the
        drain and the read (:doc:`sequencer`, Abort)
@@ -439,24 +440,12 @@ The ``COVER`` lines count what each run reached. Counts below are from the runs 
 Known failures
 --------------
 
-The tests below fail against the current design. They stay in ``make test`` and are listed
-in ``TB_TOP_KNOWN_FAIL`` in ``dv/tb/Makefile.inc`` with their reasons. Each still runs,
-prints its figures and its failure with the reason, and does not fail the run. A listed test
-that passes prints a note that it should be taken off the list. Each case names the section
-that decides it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 50 25
-
-   * - Tests
-     - Stimulus, expected, seen
-     - Decided by
-   * - ``top-abort``
-     - Three aborted frames. Expected one record with cause sequence for every pixel of
-       each. Seen none. :doc:`sequencer` (Limitations) states this gap. Everything else in
-       the test passes.
-     - :doc:`interface`, Records
+A test that fails against the current design stays in ``make test`` and is listed in
+``TB_TOP_KNOWN_FAIL`` in ``dv/tb/Makefile.inc`` with its reason and, in a table here, with
+its stimulus, the expected and the seen result and the section that decides it. Such a test
+still runs and prints its figures and its failure, but does not fail the run. A listed test
+that passes prints a note that it should be taken off the list. No test is listed at
+present.
 
 Not covered
 -----------
@@ -467,9 +456,7 @@ and the maintenance port, the self-test, lost markers across a frame boundary an
 re-grid rule (modelled by the tracker, not driven), the watchdog, the wrap sweep and the
 last-good table with its freshness check, ring re-enable with bursts outstanding, and the
 10,000-pixel accuracy run, which belongs to the fine estimator's testbench. The frame
-timestamp is checked for consistency within a frame, not against the prescaler.
-``test-top-marker_timeout`` does not check records with cause sequence for the timed-out
-frame, because no abort builds them yet. The testbench does not judge the exact cycle at
+timestamp is checked for consistency within a frame, not against the prescaler. The testbench does not judge the exact cycle at
 which the marker timeout ends the phase, only that events are rejected from 16 cycles after
 it on.
 

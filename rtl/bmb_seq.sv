@@ -2,7 +2,8 @@
 // to the frame's first marker, and that index drives the phase, the half roles and the frame
 // tag. When a phase ends, a job per half drains the half and then hands it to the scan (peak
 // search or fine estimator) or to the clear engine. Late consumers are cut off at their
-// deadline, and an abort drops the running frame and clears whatever it had written.
+// deadline, and an abort drops the running frame, clears whatever it had written and queues
+// the frame for its sequence records, which the fine estimator sends when it is free.
 module bmb_seq
   import bmb_pkg::*;
 #(
@@ -19,7 +20,8 @@ module bmb_seq
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the enable, the frame counts, the marker timeout and the prescaler are read here.
+    // Only the enable, the frame counts, the marker timeout, the prescaler and the watchdog
+    // limit are read here.
     input ctrl_t ctrl_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic shot_valid_i,
@@ -56,33 +58,46 @@ module bmb_seq
 
   localparam logic HalfCoarse = 1'b0;
   localparam logic HalfFine = 1'b1;
-  localparam int unsigned BoundBits = SeqBits + 1;
   localparam int unsigned CyclesPerShot = 1125;
   localparam int unsigned TailBits = SeqBits + clog2(CyclesPerShot);
   localparam int unsigned TimeoutBits = $bits(ctrl_i.marker_timeout);
   localparam int unsigned PrescaleBits = $bits(ctrl_i.ts_prescale);
+  localparam int unsigned WatchdogBits = $bits(ctrl_i.watchdog_cycles);
   localparam int unsigned CountBits = 32;
+  localparam int unsigned AbortDepth = 4;
 
   // An event checked against the old phase can sit between the ingress check and its busy
   // flag for one or two cycles, so a drain ends only after this many quiet cycles in a row.
   localparam int unsigned DrainQuietCycles = 4;
-  localparam int unsigned QuietBits = clog2(DrainQuietCycles + 1);
 
-  // Timestamp
-  logic [PrescaleBits-1:0] prescale_q;
+  // Timestamp and wrap sweep
   logic [TsBits-1:0] timestamp_q;
+  logic sweep;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prescale_q  <= '0;
-      timestamp_q <= '0;
-    end else if (prescale_q >= ctrl_i.ts_prescale) begin
-      prescale_q  <= '0;
-      timestamp_q <= timestamp_q + 1'b1;
-    end else begin
-      prescale_q <= prescale_q + 1'b1;
-    end
-  end
+  bmb_seq_timestamp #(
+      .PrescaleBits(PrescaleBits)
+  ) u_timestamp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .prescale_i (ctrl_i.ts_prescale),
+      .timestamp_o(timestamp_q),
+      .sweep_o    (sweep)
+  );
+
+  // A held frame timestamp gets its stale mark in the sweep cycle, so a copy made in that
+  // cycle carries it too
+  function automatic logic aged(logic [TsBits-1:0] now, logic [TsBits-1:0] then);
+    logic [TsBits-1:0] age;
+    age = now - then;
+    return age >= TsBits'(StaleTicks);
+  endfunction
+
+  function automatic frame_info_t swept(frame_info_t info, logic sweep_now, logic [TsBits-1:0] now);
+    frame_info_t result;
+    result = info;
+    result.stale = info.stale || (sweep_now && aged(now, info.timestamp));
+    return result;
+  endfunction
 
   // Frame state
   logic in_frame_q;
@@ -93,13 +108,15 @@ module bmb_seq
   logic accept_d;
   logic [SeqBits-1:0] first_q;
   logic [SeqBits-1:0] first_d;
-  logic [SeqBits-1:0] first_next_q;
   logic [FrameBits-1:0] frame_q;
   logic [FrameBits-1:0] frame_d;
   logic [TsBits-1:0] frame_ts_q;
   logic [TsBits-1:0] frame_ts_d;
   logic degraded_q;
   logic degraded_d;
+  logic frame_stale_q;
+  logic frame_stale_d;
+  frame_info_t running_frame;
   logic [CountBits-1:0] frames_q;
   logic [CountBits-1:0] frames_d;
 
@@ -128,110 +145,76 @@ module bmb_seq
   logic [1:0] job_set_clear;
   logic [1:0] job_to_clear;
   logic [1:0] job_launched;
-  logic [1:0][QuietBits-1:0] quiet_q;
   logic [1:0] drained;
   logic [1:0] half_free;
   logic fine_first_q;
   frame_info_t job_frame_q;
 
   logic scan_run_q;
-  logic scan_seen_q;
   logic scan_half_q;
   logic scan_done;
   logic scan_idle;
   logic clear_after_scan_q;
   logic clear_run_q;
-  logic clear_seen_q;
   logic [1:0] clear_halves_q;
-  logic clear_done;
   logic peak_run_q;
-  logic peak_seen_q;
   logic peak_done;
   logic peak_pending;
   logic fine_run_q;
-  logic fine_seen_q;
-  logic fine_done;
   logic fine_pending;
 
   logic launch_peak;
   logic launch_fine;
+  logic launch_abort;
   logic [1:0] launch_clear;
   logic stage_idle;
 
-  // Deadlines
-  logic peak_request_q;
-  logic peak_count_q;
+  // Deadlines and watchdogs
   logic peak_fire;
-  logic fine_request_q;
-  logic fine_count_q;
+  logic peak_miss;
   logic fine_fire;
+  logic fine_miss;
+  logic peak_watchdog;
+  logic fine_watchdog;
   logic scan_stop;
   logic tail_run_q;
   logic [TailBits-1:0] tail_count_q;
   logic tail_expired;
 
-  // Frame bounds
-  logic [SeqBits-1:0] coarse_end_q;
-  logic [SeqBits-1:0] gap_end_q;
-  logic [SeqBits-1:0] frame_end_q;
-  logic [BoundBits-1:0] next_coarse_end_q;
-  logic [TailBits-1:0] tail_cycles_q;
-
-  // The bounds follow the registers between frames and stay frozen inside one, so a count
-  // written mid-frame never moves a boundary. They also hold while the frame-end decision
-  // of the last marker is still being finished.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      coarse_end_q      <= '0;
-      gap_end_q         <= '0;
-      frame_end_q       <= '0;
-      next_coarse_end_q <= '0;
-      tail_cycles_q     <= '0;
-    end else if (!in_frame_q && !end_q) begin
-      coarse_end_q <= ctrl_i.coarse_shots;
-      gap_end_q <= ctrl_i.coarse_shots + ctrl_i.gap_shots;
-      frame_end_q <= ctrl_i.coarse_shots + ctrl_i.gap_shots + ctrl_i.fine_shots;
-      next_coarse_end_q <= {1'b0, ctrl_i.coarse_shots} + {1'b0, ctrl_i.coarse_shots}
-                         + {1'b0, ctrl_i.gap_shots} + {1'b0, ctrl_i.fine_shots};
-      tail_cycles_q <= TailBits'(gap_end_q) * TailBits'(CyclesPerShot);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      first_next_q <= '0;
-    end else begin
-      first_next_q <= first_q + frame_end_q;
-    end
-  end
-
-  // Marker index
+  // Frame bounds and marker index
   logic [SeqBits-1:0] index;
-  logic before_gap;
-  logic before_fine;
+  logic [SeqBits-1:0] frame_end_q;
+  logic [SeqBits-1:0] first_next_q;
+  logic [TailBits-1:0] tail_cycles_q;
   logic before_end;
   logic before_next_gap;
   logic on_frame_end;
   phase_e index_phase;
   phase_e advanced_phase;
 
-  assign index = shot_i.seq - first_q;
-  assign before_gap = index < coarse_end_q;
-  assign before_fine = index < gap_end_q;
-  assign before_end = index < frame_end_q;
-  assign before_next_gap = {1'b0, index} < next_coarse_end_q;
-  assign on_frame_end = index == frame_end_q;
+  bmb_seq_bounds #(
+      .TailBits     (TailBits),
+      .CyclesPerShot(CyclesPerShot)
+  ) u_bounds (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .freeze_i         (in_frame_q || end_q),
+      .coarse_shots_i   (ctrl_i.coarse_shots),
+      .gap_shots_i      (ctrl_i.gap_shots),
+      .fine_shots_i     (ctrl_i.fine_shots),
+      .seq_i            (shot_i.seq),
+      .first_i          (first_q),
+      .index_o          (index),
+      .index_phase_o    (index_phase),
+      .before_end_o     (before_end),
+      .before_next_gap_o(before_next_gap),
+      .on_frame_end_o   (on_frame_end),
+      .frame_end_o      (frame_end_q),
+      .first_next_o     (first_next_q),
+      .tail_cycles_o    (tail_cycles_q)
+  );
 
-  always_comb begin
-    if (before_gap) begin
-      index_phase = PhaseCoarse;
-    end else if (before_fine) begin
-      index_phase = PhaseGap;
-    end else begin
-      index_phase = PhaseFine;
-    end
-    advanced_phase = (index_phase > phase_q) ? index_phase : phase_q;
-  end
+  assign advanced_phase = (index_phase > phase_q) ? index_phase : phase_q;
 
   // Marker timeout
   logic [TimeoutBits-1:0] silence_q;
@@ -253,9 +236,30 @@ module bmb_seq
   logic cleared_q;
   logic start_allowed;
 
+  logic abort_full;
+
   assign decision_pending = gap_q || fine_q || end_q || abort_q;
   assign start_allowed = cleared_q && ctrl_i.enable && !decision_pending && half_free[HalfCoarse]
-                       && !(|(job_q & job_clear_q)) && !clear_run_q;
+                       && !(|(job_q & job_clear_q)) && !clear_run_q && !abort_full;
+
+  assign running_frame = swept(
+      '{
+          frame: frame_q,
+          timestamp: frame_ts_q,
+          degraded: degraded_q,
+          aborted: 1'b0,
+          stale: frame_stale_q
+      },
+      sweep,
+      timestamp_q
+  );
+
+  frame_info_t aborted_frame;
+
+  always_comb begin
+    aborted_frame = running_frame;
+    aborted_frame.aborted = 1'b1;
+  end
 
   // Marker decision
   always_comb begin
@@ -265,6 +269,7 @@ module bmb_seq
     frame_d = frame_q;
     frame_ts_d = frame_ts_q;
     degraded_d = degraded_q;
+    frame_stale_d = running_frame.stale;
     frames_d = frames_q;
     mark_gap = 1'b0;
     mark_fine = 1'b0;
@@ -295,6 +300,7 @@ module bmb_seq
             frames_d = frames_q + 1'b1;
             frame_ts_d = timestamp_q;
             degraded_d = !on_frame_end;
+            frame_stale_d = 1'b0;
           end else begin
             in_frame_d = 1'b0;
             phase_d = PhaseIdle;
@@ -314,6 +320,7 @@ module bmb_seq
       frames_d = frames_q + 1'b1;
       frame_ts_d = timestamp_q;
       degraded_d = 1'b0;
+      frame_stale_d = 1'b0;
     end
   end
 
@@ -341,6 +348,7 @@ module bmb_seq
       frame_q    <= '0;
       frame_ts_q <= '0;
       degraded_q <= 1'b0;
+      frame_stale_q <= 1'b0;
       frames_q   <= '0;
     end else begin
       in_frame_q <= in_frame_d;
@@ -350,6 +358,7 @@ module bmb_seq
       frame_q    <= frame_d;
       frame_ts_q <= frame_ts_d;
       degraded_q <= degraded_d;
+      frame_stale_q <= frame_stale_d;
       frames_q   <= frames_d;
     end
   end
@@ -377,7 +386,9 @@ module bmb_seq
         end_tail_q  <= !ctrl_i.enable;
         end_index_q <= index;
         end_lost_q  <= shot_i.lost;
-        end_frame_q <= '{frame: frame_q, timestamp: frame_ts_q, degraded: degraded_q, default: '0};
+        end_frame_q <= running_frame;
+      end else begin
+        end_frame_q <= swept(end_frame_q, sweep, timestamp_q);
       end
     end
   end
@@ -387,6 +398,15 @@ module bmb_seq
   logic end_degraded;
 
   assign end_degraded = end_frame_q.degraded || (end_lost_q > (end_index_q - frame_end_q));
+
+  frame_info_t end_frame;
+  frame_info_t job_frame;
+
+  always_comb begin
+    end_frame = swept(end_frame_q, sweep, timestamp_q);
+    end_frame.degraded = end_degraded;
+    job_frame = swept(job_frame_q, sweep, timestamp_q);
+  end
 
   // Job updates
   always_comb begin
@@ -422,22 +442,31 @@ module bmb_seq
     end
   end
 
-  // Drain
-  for (genvar half = 0; half < 2; half++) begin : g_drain
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        quiet_q[half] <= '0;
-      end else if (!job_q[half] || ingress_busy_i[half] || accum_busy_i[half]) begin
-        quiet_q[half] <= '0;
-      end else if (!drained[half]) begin
-        quiet_q[half] <= quiet_q[half] + 1'b1;
-      end
-    end
-
-    assign drained[half] = quiet_q[half] == QuietBits'(DrainQuietCycles);
-    assign half_free[half] = !job_q[half] && !(scan_run_q && (scan_half_q == 1'(half)))
-                           && !(clear_run_q && clear_halves_q[half]);
-  end
+  // Drain, scan and clear of the halves
+  bmb_seq_halves #(
+      .DrainQuietCycles(DrainQuietCycles)
+  ) u_halves (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .job_i             (job_q),
+      .ingress_busy_i    (ingress_busy_i),
+      .accum_busy_i      (accum_busy_i),
+      .scan_launch_i     (launch_peak || launch_fine),
+      .scan_half_i       (launch_fine),
+      .scan_busy_i       (scan_busy_i),
+      .scan_cut_coarse_i (abort_q && (event_phase_q != PhaseCoarse)),
+      .clear_launch_i    (launch_clear),
+      .clear_busy_i      (clear_busy_i),
+      .drained_o         (drained),
+      .free_o            (half_free),
+      .scan_run_o        (scan_run_q),
+      .scan_half_o       (scan_half_q),
+      .scan_done_o       (scan_done),
+      .clear_after_scan_o(clear_after_scan_q),
+      .clear_run_o       (clear_run_q),
+      .clear_halves_o    (clear_halves_q),
+      .cleared_o         (cleared_q)
+  );
 
   assign drain_o = job_q;
 
@@ -452,10 +481,47 @@ module bmb_seq
 
   assign peak_ready = stage_idle && scan_idle && peak_pending && drained[HalfCoarse]
                     && !peak_run_q && !peak_busy_i && !clear_halves_q[HalfCoarse];
-  assign fine_ready = stage_idle && scan_idle && fine_pending && drained[HalfFine]
+  assign fine_ready = stage_idle && scan_idle && fine_pending && fine_job_first && drained[HalfFine]
                     && !fine_run_q && !fine_busy_i && !clear_halves_q[HalfFine];
   assign launch_peak = peak_ready && !(fine_ready && fine_first_q);
   assign launch_fine = fine_ready && !launch_peak;
+
+  // Aborted frames wait behind the estimation under way and go in order with the fine jobs
+  logic abort_valid;
+  logic fine_job_first;
+  frame_info_t abort_head;
+  logic abort_run_q;
+
+  assign launch_abort = abort_valid && !fine_run_q && !fine_busy_i && !launch_peak && !launch_fine
+                      && !(fine_pending && fine_job_first);
+
+  bmb_seq_abort_queue #(
+      .Depth(AbortDepth),
+      .frame_info_t(frame_info_t)
+  ) u_aborts (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .timestamp_i(timestamp_q),
+      .sweep_i    (sweep),
+      .push_i     (abort_q),
+      .frame_i    (aborted_frame),
+      .pop_i      (launch_abort),
+      .job_set_i  (job_set[HalfFine] && !job_set_clear[HalfFine]),
+      .job_first_o(fine_job_first),
+      .valid_o    (abort_valid),
+      .full_o     (abort_full),
+      .head_o     (abort_head)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_run_q <= 1'b0;
+    end else if (launch_abort) begin
+      abort_run_q <= 1'b1;
+    end else if (launch_fine) begin
+      abort_run_q <= 1'b0;
+    end
+  end
 
   for (genvar half = 0; half < 2; half++) begin : g_clear_launch
     assign launch_clear[half] = stage_idle && !clear_run_q && !clear_busy_i && job_q[half]
@@ -475,112 +541,59 @@ module bmb_seq
     end else begin
       job_q <= (job_q & ~job_launched) | job_set;
       job_clear_q <= (job_clear_q & ~job_set) | job_to_clear | (job_set & job_set_clear);
+      job_frame_q <= job_frame;
       if (job_set[HalfFine] && !job_set_clear[HalfFine]) begin
         fine_first_q <= !peak_pending;
-        job_frame_q <= '{
-            frame: end_frame_q.frame,
-            timestamp: end_frame_q.timestamp,
-            degraded: end_degraded,
-            default: '0
-        };
+        job_frame_q  <= end_frame;
       end else if (job_set[HalfCoarse] && !job_set_clear[HalfCoarse]) begin
         fine_first_q <= fine_pending;
       end
     end
   end
 
-  // Scan tracker
-  assign scan_done = scan_run_q && scan_seen_q && !scan_busy_i;
+  // Engine trackers with their deadlines and watchdogs
+  bmb_seq_tracker #(
+      .WatchdogBits(WatchdogBits)
+  ) u_peak_tracker (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .launch_i         (launch_peak),
+      .busy_i           (peak_busy_i),
+      .pending_i        (peak_pending),
+      .request_i        (fine_q && (gap_q || peak_pending || peak_run_q)),
+      .cancel_i         (abort_q && (event_phase_q != PhaseCoarse) && peak_run_q),
+      .exempt_i         (1'b0),
+      .progress_i       (peak_progress_i),
+      .watchdog_cycles_i(ctrl_i.watchdog_cycles),
+      .run_o            (peak_run_q),
+      .done_o           (peak_done),
+      .fire_o           (peak_fire),
+      .miss_o           (peak_miss),
+      .watchdog_o       (peak_watchdog)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scan_run_q <= 1'b0;
-      scan_seen_q <= 1'b0;
-      scan_half_q <= 1'b0;
-      clear_after_scan_q <= 1'b0;
-    end else if (launch_peak || launch_fine) begin
-      scan_run_q <= 1'b1;
-      scan_seen_q <= 1'b0;
-      scan_half_q <= launch_fine;
-      clear_after_scan_q <= 1'b0;
-    end else if (scan_run_q) begin
-      if (scan_busy_i) begin
-        scan_seen_q <= 1'b1;
-      end
-      if (scan_done) begin
-        scan_run_q <= 1'b0;
-        clear_after_scan_q <= 1'b0;
-      end else if (abort_q && (event_phase_q != PhaseCoarse) && (scan_half_q == HalfCoarse)) begin
-        // An aborted search's half gets a full clear once its scan has wound down
-        clear_after_scan_q <= 1'b1;
-      end
-    end
-  end
-
-  // Clear tracker
-  assign clear_done = clear_run_q && clear_seen_q && !clear_busy_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clear_run_q <= 1'b0;
-      clear_seen_q <= 1'b0;
-      clear_halves_q <= '0;
-      cleared_q <= 1'b0;
-    end else if (|launch_clear) begin
-      clear_run_q <= 1'b1;
-      clear_seen_q <= 1'b0;
-      clear_halves_q <= launch_clear;
-    end else if (clear_run_q) begin
-      if (clear_busy_i) begin
-        clear_seen_q <= 1'b1;
-      end
-      if (clear_done) begin
-        clear_run_q <= 1'b0;
-        clear_halves_q <= '0;
-        cleared_q <= 1'b1;
-      end
-    end
-  end
-
-  // Peak search tracker
-  assign peak_done = peak_run_q && peak_seen_q && !peak_busy_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      peak_run_q  <= 1'b0;
-      peak_seen_q <= 1'b0;
-    end else if (launch_peak) begin
-      peak_run_q  <= 1'b1;
-      peak_seen_q <= 1'b0;
-    end else if (peak_run_q) begin
-      if (peak_busy_i) begin
-        peak_seen_q <= 1'b1;
-      end
-      if (peak_done) begin
-        peak_run_q <= 1'b0;
-      end
-    end
-  end
-
-  // Fine estimator tracker
-  assign fine_done = fine_run_q && fine_seen_q && !fine_busy_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fine_run_q  <= 1'b0;
-      fine_seen_q <= 1'b0;
-    end else if (launch_fine) begin
-      fine_run_q  <= 1'b1;
-      fine_seen_q <= 1'b0;
-    end else if (fine_run_q) begin
-      if (fine_busy_i) begin
-        fine_seen_q <= 1'b1;
-      end
-      if (fine_done) begin
-        fine_run_q <= 1'b0;
-      end
-    end
-  end
+  // Sequence records take no deadline, and the end of an estimation needs no pulse here
+  /* verilator lint_off PINCONNECTEMPTY */
+  bmb_seq_tracker #(
+      .WatchdogBits(WatchdogBits)
+  ) u_fine_tracker (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .launch_i         (launch_fine || launch_abort),
+      .busy_i           (fine_busy_i),
+      .pending_i        (fine_pending),
+      .request_i        ((gap_q || tail_expired) && (fine_pending || (fine_run_q && !abort_run_q))),
+      .cancel_i         (1'b0),
+      .exempt_i         (abort_run_q),
+      .progress_i       (fine_progress_i),
+      .watchdog_cycles_i(ctrl_i.watchdog_cycles),
+      .run_o            (fine_run_q),
+      .done_o           (),
+      .fire_o           (fine_fire),
+      .miss_o           (fine_miss),
+      .watchdog_o       (fine_watchdog)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Tail deadline. Markers may have stopped after the last frame, so the tail counts cycles
   // for the C + G shots that would have come before the next gap.
@@ -600,94 +613,44 @@ module bmb_seq
     end
   end
 
-  // Deadline requests wait for their engine to be running, because a job can still be
-  // queued behind the scan when its deadline passes.
-  assign peak_fire = peak_request_q && peak_run_q && peak_busy_i;
-  assign fine_fire = fine_request_q && fine_run_q && fine_busy_i;
   assign scan_stop = scan_run_q && scan_busy_i
                    && ((peak_fire && (scan_half_q == HalfCoarse))
                     || (fine_fire && (scan_half_q == HalfFine)));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      peak_request_q <= 1'b0;
-      peak_count_q   <= 1'b0;
-    end else if (fine_q && (gap_q || peak_pending || peak_run_q)) begin
-      peak_request_q <= 1'b1;
-      peak_count_q   <= 1'b1;
-    end else if (abort_q && (event_phase_q != PhaseCoarse) && peak_run_q) begin
-      peak_request_q <= 1'b1;
-      peak_count_q   <= peak_request_q && peak_count_q;
-    end else if (peak_fire || (!peak_run_q && !peak_pending)) begin
-      peak_request_q <= 1'b0;
-      peak_count_q   <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fine_request_q <= 1'b0;
-      fine_count_q   <= 1'b0;
-    end else if ((gap_q || tail_expired) && (fine_pending || fine_run_q)) begin
-      fine_request_q <= 1'b1;
-      fine_count_q   <= 1'b1;
-    end else if (fine_fire || (!fine_run_q && !fine_pending)) begin
-      fine_request_q <= 1'b0;
-      fine_count_q   <= 1'b0;
-    end
-  end
-
-  // Turnaround from the gap-start marker until the peak search of that gap goes idle
-  logic turn_run_q;
-  logic turn_launched_q;
-  logic [CountBits-1:0] turn_count_q;
-  logic [CountBits-1:0] turnaround_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      turn_run_q <= 1'b0;
-      turn_launched_q <= 1'b0;
-      turn_count_q <= '0;
-      turnaround_q <= '0;
-    end else if (gap_q && job_set[HalfCoarse]) begin
-      turn_run_q <= 1'b1;
-      turn_launched_q <= 1'b0;
-      turn_count_q <= CountBits'(1);
-    end else if (turn_run_q) begin
-      turn_count_q <= turn_count_q + 1'b1;
-      if (launch_peak) begin
-        turn_launched_q <= 1'b1;
-      end
-      if (abort_q) begin
-        turn_run_q <= 1'b0;
-      end else if (turn_launched_q && peak_done) begin
-        turn_run_q   <= 1'b0;
-        turnaround_q <= turn_count_q;
-      end
-    end
-  end
-
   // Status counters
+  logic [CountBits-1:0] turnaround_q;
   logic [CountBits-1:0] degraded_frames_q;
   logic [CountBits-1:0] deadline_misses_q;
+  logic [CountBits-1:0] watchdogs_q;
   logic idle_q;
-  logic [1:0] misses;
 
-  assign misses = {1'b0, peak_fire && peak_count_q} + {1'b0, fine_fire && fine_count_q};
+  bmb_seq_stats #(
+      .CountBits(CountBits)
+  ) u_stats (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .gap_start_i      (gap_q && job_set[HalfCoarse]),
+      .peak_launch_i    (launch_peak),
+      .peak_done_i      (peak_done),
+      .abort_i          (abort_q),
+      .degraded_end_i   (end_q && end_degraded),
+      .peak_miss_i      (peak_miss),
+      .fine_miss_i      (fine_miss),
+      .peak_watchdog_i  (peak_watchdog),
+      .fine_watchdog_i  (fine_watchdog),
+      .turnaround_o     (turnaround_q),
+      .degraded_frames_o(degraded_frames_q),
+      .deadline_misses_o(deadline_misses_q),
+      .watchdogs_o      (watchdogs_q)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      degraded_frames_q <= '0;
-      deadline_misses_q <= '0;
       idle_q <= 1'b0;
     end else begin
-      if (end_q && end_degraded) begin
-        degraded_frames_q <= degraded_frames_q + 1'b1;
-      end
-      deadline_misses_q <= deadline_misses_q + CountBits'(misses);
-      idle_q <= cleared_q && !in_frame_q && stage_idle && (job_q == '0) && !scan_run_q
-              && !clear_run_q && !peak_run_q && !fine_run_q && !scan_busy_i && !clear_busy_i
-              && !peak_busy_i && !fine_busy_i;
+      idle_q <= cleared_q && !in_frame_q && stage_idle && (job_q == '0) && !abort_valid
+              && !scan_run_q && !clear_run_q && !peak_run_q && !fine_run_q && !scan_busy_i
+              && !clear_busy_i && !peak_busy_i && !fine_busy_i;
     end
   end
 
@@ -728,12 +691,14 @@ module bmb_seq
         peak_tag_q <= frame_q[TagBits-1:0];
       end
       peak_deadline_q <= peak_fire;
-      fine_start_q <= launch_fine;
+      fine_start_q <= launch_fine || launch_abort;
       if (launch_fine) begin
-        fine_frame_q <= job_frame_q;
+        fine_frame_q <= job_frame;
+      end else if (launch_abort) begin
+        fine_frame_q <= abort_head;
       end
       fine_deadline_q <= fine_fire;
-      evt_deadline_q  <= (peak_fire && peak_count_q) || (fine_fire && fine_count_q);
+      evt_deadline_q  <= peak_miss || fine_miss;
     end
   end
 
@@ -759,11 +724,10 @@ module bmb_seq
   assign evt_marker_timeout_o = abort_q && timeout_q;
   assign evt_frame_abort_o = abort_q && !timeout_q;
 
-  // Not built yet: watchdogs and the wrap sweep
-  assign peak_watchdog_o = 1'b0;
-  assign fine_watchdog_o = 1'b0;
-  assign evt_watchdog_o = 1'b0;
-  assign ts_sweep_o = 1'b0;
+  assign peak_watchdog_o = peak_watchdog;
+  assign fine_watchdog_o = fine_watchdog;
+  assign evt_watchdog_o = peak_watchdog || fine_watchdog;
+  assign ts_sweep_o = sweep;
 
   always_comb begin
     stat_o = '0;
@@ -776,6 +740,7 @@ module bmb_seq
     stat_o.degraded_frames = degraded_frames_q;
     stat_o.turnaround = turnaround_q;
     stat_o.deadline_misses = deadline_misses_q;
+    stat_o.watchdogs = watchdogs_q;
   end
 
   // Assertions
@@ -797,7 +762,9 @@ module bmb_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    scan_cmd_o.start |-> scan_cmd_o.half == fine_start_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (peak_start_o || fine_start_o) |-> scan_cmd_o.start);
+                   (peak_start_o || (fine_start_o && !fine_frame_o.aborted)) |-> scan_cmd_o.start);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fine_start_o && fine_frame_o.aborted |-> !scan_cmd_o.start);
 
   // Events only go into a free half of the running phase
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -820,9 +787,14 @@ module bmb_seq
                    launch_fine |-> !clear_halves_q[HalfFine]);
 
   // The fine frame stays put while it is estimated
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fine_run_q && !launch_fine |=> $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fine_run_q && !launch_fine && !launch_abort |=> $stable(
       fine_frame_o
   ));
+
+  // An abort always finds room, because a frame starts only with a free entry
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_q |-> !abort_full);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) launch_abort |-> !launch_fine);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {

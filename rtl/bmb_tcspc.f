@@ -22,6 +22,12 @@ bmb_peak.sv
 bmb_fine_mul.sv
 bmb_fine_engine.sv
 bmb_fine.sv
+bmb_seq_timestamp.sv
+bmb_seq_tracker.sv
+bmb_seq_bounds.sv
+bmb_seq_stats.sv
+bmb_seq_halves.sv
+bmb_seq_abort_queue.sv
 bmb_seq.sv
 bmb_result.sv
 bmb_irq_queue.sv

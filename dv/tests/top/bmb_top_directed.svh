@@ -274,13 +274,15 @@
     drain_block();
     final_checks(1'b1);
     check_pixel_totals();
-    // The timed-out frame gets no records here, as for any abort (Frame sequencer,
-    // Limitations). That gap is checked by the abort test.
+    // The timed-out frame is aborted, so each of its pixels gets one record with cause
+    // sequence (Interface specification, Aborted frames and watchdogs)
     $display("FIGURE marker_timeout records with cause sequence for the timed-out frame %0d",
              sb.sequence_records.exists(0) ? sb.sequence_records[0] : 0);
-    if (sb.ring_records != longint'(sb.frames.done_frames.size() * Cfg.Pixels) ||
-        sb.frames.done_frames.size() != 2)
-      fail($sformatf("%0d records for %0d finished frames after the timeout", sb.ring_records,
+    if (!sb.sequence_records.exists(0) || sb.sequence_records[0] != Cfg.Pixels)
+      fail("the timed-out frame 0 does not have one record with cause sequence per pixel");
+    if (sb.ring_records != longint'((sb.frames.done_frames.size() + 1) * Cfg.Pixels) ||
+        sb.frames.done_frames.size() != 2 || sb.frames.aborted_frames.size() != 1)
+      fail($sformatf("%0d records for %0d finished frames and the timed-out one", sb.ring_records,
                      sb.frames.done_frames.size()));
   endtask
 
