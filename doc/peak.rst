@@ -37,9 +37,15 @@ Ports
    * - ``deadline_i``
      - in
      - One-cycle pulse that ends the search early.
+   * - ``watchdog_i``
+     - in
+     - One-cycle pulse from the sequencer's watchdog that gives up the pixel in progress.
    * - ``busy_o``
      - out
      - High while a frame is being searched.
+   * - ``progress_o``
+     - out
+     - High in every cycle in which a scan word is taken or a context entry is written.
    * - ``scan_valid_i``, ``scan_i``, ``scan_ready_o``
      - in, in, out
      - Coarse words of half 0 from the accumulator scan (``scan_word_t``).
@@ -256,6 +262,24 @@ gets one, in pixel order and one per cycle, with ``win_valid`` = 0, both bases 0
 = 0, ``saturated`` = 0 and ``cause`` = ``CauseDeadline``. Pixels already in the pipeline get
 this entry too. ``busy_o`` falls in the cycle after the last one. A deadline while idle is
 ignored.
+
+``watchdog_i`` while busy and before any deadline gives up the pixel in progress, which is
+the lowest pixel that has no entry yet. Its entry is written in the next cycle, in pixel
+order like every other, with ``win_valid`` = 0, both bases 0, ``ambient`` = 0,
+``saturated`` = 0 and ``cause`` = ``CauseWatchdog``, so that its record of the next
+estimation says watchdog. The search then goes on with the next pixel:
+
+* when the pixel's last word has not been taken yet, its remaining words are taken and
+  dropped, so the scan keeps its order and the filter never sees them;
+* when its last word has already been taken, the pixel's finishing steps still run, and
+  their result is dropped instead of written.
+
+Every pixel still gets exactly one entry. A pulse that meets a finished entry in the same
+cycle gives up the next pixel one cycle later. A pulse between pixels (the previous entry
+written, no word of the next taken yet) gives up the next pixel. A pulse while idle, after a
+deadline or once every entry has been written is ignored. ``busy_o`` stays high until a
+dropped finish has passed, so the next frame's pixel 0 can never meet it. The sequencer
+counts every pulse, also an ignored one.
 
 ``start_i`` while busy is a protocol error. It is flagged by an assertion and ignored.
 

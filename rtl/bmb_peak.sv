@@ -2,6 +2,9 @@
 // per cycle, and the two strongest local maxima of the filter output are kept on the fly. At
 // the pixel's last word a finishing pipeline adds the three edge outputs that need the ambient,
 // applies the Poisson threshold on squares and writes one context entry with the window bases.
+// A watchdog expiry gives up the pixel whose entry is next: it gets an entry with cause
+// watchdog at once, the rest of its words are taken but not filtered, and a finish already on
+// its way for it is dropped.
 module bmb_peak
   import bmb_pkg::*;
 #(
@@ -89,11 +92,11 @@ module bmb_peak
   logic                                   kill;
   logic                                   flush_now;
   logic                                   take;
+  logic                                   feed;
   logic                                   take_first;
   logic                                   take_last;
   logic                                   finish_done;
 
-  assign busy_o = active_q || ctx_valid_q;
   assign scan_ready_o = ready_q;
   assign ctx_valid_o = ctx_valid_q;
   assign start = start_i && !busy_o;
@@ -134,6 +137,45 @@ module bmb_peak
       end
     end
   end
+
+  // Watchdog
+  localparam int unsigned DiscardBits = 2;
+
+  logic                   wd_hit;
+  logic                   wd_q;
+  logic                   emit_finish;
+  logic                   give_up;
+  logic                   skip_q;
+  logic                   skip_now;
+  logic [DiscardBits-1:0] discard_q;
+  logic                   discard;
+
+  assign wd_hit = watchdog_i && active_q && !flush_now;
+  assign discard = finish_done && (discard_q != '0);
+  assign emit_finish = finish_done && !discard;
+  assign give_up = active_q && !flush_now && !emit_finish && (wd_hit || wd_q);
+  assign skip_now = skip_q || (give_up && (in_pixel_q == out_pixel_q));
+  assign feed = take && !skip_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wd_q      <= 1'b0;
+      skip_q    <= 1'b0;
+      discard_q <= '0;
+    end else if (start || kill) begin
+      wd_q      <= 1'b0;
+      skip_q    <= 1'b0;
+      discard_q <= '0;
+    end else begin
+      wd_q <= (wd_q || wd_hit) && !give_up && active_q;
+      skip_q <= skip_now && !(take && take_last);
+      discard_q <= discard_q - DiscardBits'(discard)
+                 + DiscardBits'(give_up && (in_pixel_q != out_pixel_q));
+    end
+  end
+
+  // A finish of a given-up last pixel can still be on its way when the last entry has gone out
+  assign busy_o = active_q || ctx_valid_q || (discard_q != '0);
 
   // Per-frame sums of the taps
   logic [         TapSumBits-1:0] tap_sum_d;
@@ -198,12 +240,12 @@ module bmb_peak
     if (!rst_ni) begin
       valid0_q <= 1'b0;
     end else begin
-      valid0_q <= take;
+      valid0_q <= feed;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (take) begin
+    if (feed) begin
       window_q[2:0] <= take_first ? '0 : window_q[6:4];
       window_q[6:3] <= word_counts;
       first0_q <= take_first;
@@ -463,6 +505,7 @@ module bmb_peak
   logic [        1:0] window_valid;
   ctx_t               entry;
   ctx_t               deadline_entry;
+  ctx_t               watchdog_entry;
   ctx_t               ctx_q;
 
   assign ambient_q8 = AmbBits'(done_total_q) << AmbShift;
@@ -483,6 +526,9 @@ module bmb_peak
     deadline_entry.pixel = PixelBits'(out_pixel_q);
     deadline_entry.tag   = tag_q;
     deadline_entry.cause = CauseDeadline;
+
+    watchdog_entry       = deadline_entry;
+    watchdog_entry.cause = CauseWatchdog;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -497,9 +543,15 @@ module bmb_peak
       flush_q     <= 1'b0;
       out_pixel_q <= '0;
       ctx_valid_q <= 1'b0;
-    end else if (active_q && (flush_now || finish_done)) begin
+    end else if (active_q && (flush_now || emit_finish || give_up)) begin
       ctx_valid_q <= 1'b1;
-      ctx_q       <= flush_now ? deadline_entry : entry;
+      if (flush_now) begin
+        ctx_q <= deadline_entry;
+      end else if (emit_finish) begin
+        ctx_q <= entry;
+      end else begin
+        ctx_q <= watchdog_entry;
+      end
       out_pixel_q <= out_pixel_q + 1'b1;
       if (out_pixel_q == PixelCountBits'(Pixels - 1)) begin
         active_q <= 1'b0;
@@ -525,8 +577,7 @@ module bmb_peak
     $error("a pixel is shorter than its finishing steps");
   end
 
-  // Not built yet: watchdog
-  assign progress_o = 1'b0;
+  assign progress_o = take || ctx_valid_q;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -535,7 +586,7 @@ module bmb_peak
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o);
   assert property (@(posedge clk_i) !rst_ni |-> !scan_ready_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_valid_o |-> busy_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) finish_done |-> active_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) finish_done |-> active_q || discard);
 
   // Scan order within a frame
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -549,6 +600,10 @@ module bmb_peak
                        take |-> scan_i.count[c][CountMaxBits-1:CountBits] == '0);
     end
   end
+
+  // A given-up pixel never reaches the filter, and at most two finishes are dropped at once
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skip_q |-> !valid0_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) discard_q != '1);
 
   // Entry contents
   assert property (@(posedge clk_i) disable iff (!rst_ni)
