@@ -166,6 +166,10 @@ module bmb_seq
   logic launch_peak;
   logic launch_fine;
   logic launch_abort;
+  logic abort_valid;
+  logic abort_run_q;
+  logic fine_job_first;
+  frame_info_t abort_head;
   logic [1:0] launch_clear;
   logic stage_idle;
 
@@ -487,11 +491,6 @@ module bmb_seq
   assign launch_fine = fine_ready && !launch_peak;
 
   // Aborted frames wait behind the estimation under way and go in order with the fine jobs
-  logic abort_valid;
-  logic fine_job_first;
-  frame_info_t abort_head;
-  logic abort_run_q;
-
   assign launch_abort = abort_valid && !fine_run_q && !fine_busy_i && !launch_peak && !launch_fine
                       && !(fine_pending && fine_job_first);
 
