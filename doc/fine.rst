@@ -57,9 +57,9 @@ For each pixel the estimator uses these values.
 The scan delivers ``2 * M / 4`` words per pixel. Word ``w`` belongs to window
 ``k = w / (M / 4)``, and its counter ``c`` holds bin
 ``i = 4 * (w mod (M / 4)) + c`` of that window. Only the low ``CounterBits``
-bits of each counter field are used. The context table holds ``A``, the cause
-and the saturation flag of every pixel in flip-flops. It is written whenever
-``ctx_valid_i`` is asserted and is cleared by reset.
+bits of each counter field are used. The context table holds ``A``, the cause,
+the saturation flag, the window valid bits and the tag of every pixel in flip-flops. It is
+written whenever ``ctx_valid_i`` is asserted and is cleared by reset.
 
 Algorithm
 ---------
@@ -237,9 +237,21 @@ Operation
    * - ``deadline_i``
      - in
      - pulse, stop the frame
+   * - ``watchdog_i``
+     - in
+     - pulse, give up the pixel in progress
    * - ``busy_o``
      - out
      - from ``start_i`` until the last record has been accepted
+   * - ``progress_o``
+     - out
+     - a scan word is taken or a record is accepted in this cycle
+   * - ``timestamp_i``, ``ts_sweep_i``
+     - in
+     - block timestamp and the wrap sweep pulse
+   * - ``ctx_rd_pixel_i``, ``ctx_rd_o``
+     - in, out
+     - context window: the entry of a pixel, one cycle after the pixel is presented
    * - ``scan_valid_i``, ``scan_i``, ``scan_ready_o``
      - in, in, out
      - fine words of half 1 in pixel order
@@ -256,6 +268,57 @@ not yet been offered on ``res_valid_o``. These records have no returns,
 ``saturated = 0`` and the frame's ``degraded``. A record already offered is
 held until it is accepted, as the handshake requires. ``deadline_i`` while not
 busy is ignored.
+
+Aborted frames
+~~~~~~~~~~~~~~
+
+A start with ``frame_i.aborted`` set begins a frame that was aborted before it could be
+estimated. The estimator reads no scan word (``scan_ready_o`` stays low) and sends one
+record per pixel in pixel order with cause ``CauseSequence``, no returns,
+``saturated = 0`` and the frame's number, timestamp and ``degraded``. The result store
+never stalls, so these records leave at most one every four cycles. That is slow enough
+for the ring writer behind an interconnect that takes a beat in about half of the cycles
+(``make test-top-abort``), where 128 records at one per cycle would overflow its 32-record
+queue. ``deadline_i`` and ``watchdog_i`` have no effect on such a frame.
+
+Watchdog
+~~~~~~~~
+
+``watchdog_i`` gives up the pixel in progress, which is the lowest pixel whose record has
+not yet been loaded into the output register. The engine is stopped at once. The pixel's
+record gets cause ``CauseWatchdog``, no returns and ``saturated = 0``, and it is loaded as
+soon as the output register is free. If the pixel's words are still arriving, the rest of
+them are taken and dropped. If its buffer is already full, the buffer is released. The
+record waits one cycle when a word of that pixel is still being written into its buffer,
+so that the buffer is never left marked full. Estimation then goes on with the next pixel,
+and every pixel still gets exactly one record.
+
+A pulse that comes while a given-up pixel's record is still waiting is merged with it. A
+pulse in the cycle in which the given-up record is loaded applies to the next pixel, and a
+pulse in the cycle in which an estimated record is loaded gives up the pixel after it. A
+pulse while idle, after a deadline, in an aborted frame or when every record has been
+loaded is ignored. Note that a pixel that waits only because the result store is slow to
+accept is given up as well, because records that leave count as progress and nothing
+else does.
+
+Stale marks
+~~~~~~~~~~~
+
+The estimator keeps its own copy of ``frame_i``. On ``ts_sweep_i`` it marks the copy stale
+when ``(timestamp_i - timestamp) mod 2^16`` is 16,384 or more, and a mark never goes away
+until the next start. A frame that arrives with the sweep pulse is checked at ``start_i``.
+``res_o.stale`` is the mark of the frame and already shows a mark set in the current cycle,
+so a record accepted in the sweep cycle carries it. The record body stays unchanged while
+it is held, and only ``stale`` can rise.
+
+Context window
+~~~~~~~~~~~~~~
+
+The context table holds, for every pixel, the ambient, cause, saturation flag, window valid
+bits and tag of the entry from the pixel's last peak search. ``ctx_rd_o`` returns the entry
+of ``ctx_rd_pixel_i`` from a register, one cycle after the pixel is presented. Its
+``pixel`` field echoes the request, and the bases read as zero because they are kept in
+the ingress window table. A pixel at or above the build's pixel count reads as zero.
 
 Microarchitecture
 -----------------
@@ -407,6 +470,27 @@ and runs these cases, each checked by compare.py:
    * - ``fine-deadline``
      - default
      - the directed frame with ``deadline_i`` after 40 records
+   * - ``fine-abort``
+     - default
+     - an aborted frame, then the directed frame
+   * - ``fine-watchdog``
+     - default
+     - two frames of random pixels, ``watchdog_i`` after 20 and 21 records of the first
+   * - ``fine-sweep``
+     - default
+     - three frames of random pixels, sweeps at ages 16,383 and 16,384 in the second
+
+Every case also reads the context window of every pixel after the context is loaded and
+compares it with the loaded entry. In ``fine-abort`` the testbench itself checks the 128
+sequence records against the rules under Aborted frames and checks that ``scan_ready_o``
+stays low. In ``fine-watchdog`` it checks that each watchdog record belongs to the pixel
+whose record was next when the pulse came, and compare.py checks that there are exactly two
+such records with no returns and that every other record matches the model. The first
+pulse gives up a pixel with a full buffer and the second one whose words are still
+arriving, and the testbench prints how many took each way. In
+``fine-sweep`` the testbench checks ``res_o.stale`` of every record against its own mark,
+set by a sweep at an age of 16,384 or more. It also prints the longest busy stretch without
+a progress pulse.
 
 The pixels of the directed frame are: 0, two targets in one coarse bin closer
 than ``2H`` (one merged return); 1, two targets in one coarse bin farther

@@ -2,7 +2,9 @@
 // fill one of two pixel buffers while bmb_fine_engine works on the other, and the arg-max,
 // saturation and error flags of a pixel are gathered during the fill. Records leave in pixel
 // order through a one-entry output register. After a deadline the remaining pixels get
-// deadline records and late scan words are dropped.
+// deadline records and late scan words are dropped. An aborted frame reads no scan words and
+// gets one sequence record per pixel, and a watchdog expiry gives up the pixel whose record
+// is next, which then gets a watchdog record while the rest of its words are dropped.
 module bmb_fine
   import bmb_pkg::*;
 #(
@@ -50,9 +52,9 @@ module bmb_fine
     output logic       scan_ready_o,
 
     // Records
-    output logic      res_valid_o,
-    output res_t      res_o,
-    input  logic      res_ready_i
+    output logic res_valid_o,
+    output res_t res_o,
+    input  logic res_ready_i
 );
 
   localparam int unsigned Pixels = Cfg.Pixels;
@@ -68,31 +70,90 @@ module bmb_fine
   localparam int unsigned BufferWidth = CountersPerWord * CountBits;
   localparam logic [CountBits-1:0] CountMax = '1;
 
+  // The result store never stalls, so sequence records are spaced to what a burst writer
+  // can drain behind a slow interconnect instead of filling its queue at one per cycle
+  localparam int unsigned SequenceSpacing = 4;
+  localparam int unsigned SpacingBits = $clog2(SequenceSpacing);
+
+  function automatic logic aged(logic [TsBits-1:0] now, logic [TsBits-1:0] then);
+    logic [TsBits-1:0] age;
+    age = now - then;
+    return age >= TsBits'(StaleTicks);
+  endfunction
+
   // Context table
   logic   [Pixels-1:0][AmbientBits-1:0] ctx_ambient_q;
   cause_e [Pixels-1:0]                  ctx_cause_q;
   logic   [Pixels-1:0]                  ctx_sat_q;
+  logic   [Pixels-1:0][    TagBits-1:0] ctx_tag_q;
+  logic   [Pixels-1:0][            1:0] ctx_win_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctx_ambient_q <= '0;
       ctx_cause_q   <= {Pixels{CauseNone}};
       ctx_sat_q     <= '0;
+      ctx_tag_q     <= '0;
+      ctx_win_q     <= '0;
     end else if (ctx_valid_i) begin
       ctx_ambient_q[ctx_i.pixel[PixelIdxBits-1:0]] <= ctx_i.ambient;
       ctx_cause_q[ctx_i.pixel[PixelIdxBits-1:0]]   <= ctx_i.cause;
       ctx_sat_q[ctx_i.pixel[PixelIdxBits-1:0]]     <= ctx_i.saturated;
+      ctx_tag_q[ctx_i.pixel[PixelIdxBits-1:0]]     <= ctx_i.tag;
+      ctx_win_q[ctx_i.pixel[PixelIdxBits-1:0]]     <= ctx_i.win_valid;
     end
   end
 
-  // Frame state
+  // Context window for the registers. The bases stay in the window table and read as zero.
+  ctx_t                    ctx_rd_q;
+  logic [PixelIdxBits-1:0] ctx_rd_idx;
+
+  assign ctx_rd_idx = ctx_rd_pixel_i[PixelIdxBits-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_rd_q <= '0;
+    end else begin
+      ctx_rd_q       <= '0;
+      ctx_rd_q.pixel <= ctx_rd_pixel_i;
+      if ({1'b0, ctx_rd_pixel_i} < (PixelBits + 1)'(Pixels)) begin
+        ctx_rd_q.tag       <= ctx_tag_q[ctx_rd_idx];
+        ctx_rd_q.win_valid <= ctx_win_q[ctx_rd_idx];
+        ctx_rd_q.ambient   <= ctx_ambient_q[ctx_rd_idx];
+        ctx_rd_q.cause     <= ctx_cause_q[ctx_rd_idx];
+        ctx_rd_q.saturated <= ctx_sat_q[ctx_rd_idx];
+      end
+    end
+  end
+
+  assign ctx_rd_o = ctx_rd_q;
+
+  // Frame state. dead_q sends the remaining pixels with flush_cause_q and no estimation.
   logic        active_q;
   logic        dead_q;
   logic        drop_q;
+  cause_e      flush_cause_q;
   frame_info_t frame_q;
+  frame_info_t frame_marked;
+  logic        stale_start;
   logic        deadline;
 
   assign deadline = deadline_i && active_q && !dead_q;
+
+  always_comb begin
+    frame_marked = frame_q;
+    frame_marked.stale = frame_q.stale || (ts_sweep_i && aged(timestamp_i, frame_q.timestamp));
+  end
+
+  assign stale_start = frame_i.stale || (ts_sweep_i && aged(timestamp_i, frame_i.timestamp));
+
+  // Watchdog: wd_q gives up the pixel whose record is next; skip_q drops the rest of its words
+  logic                                          wd_hit;
+  logic                                          wd_q;
+  logic                                          skip_q;
+  logic                                          skip_now;
+  logic                                          load_watchdog;
+  logic                                          fill_on_engine;
 
   // Buffer state
   logic [               1:0]                     buf_full_q;
@@ -107,12 +168,14 @@ module bmb_fine
   logic [      WordBits-1:0]                     fill_word_q;
   logic                                          accept;
   logic                                          take;
+  logic                                          fill_last;
 
   assign scan_ready_o = drop_q || (active_q && !dead_q
                                    && (fill_pixel_q < PixelCountBits'(Pixels))
                                    && !buf_full_q[fill_buf_q]);
   assign accept = scan_valid_i && scan_ready_o;
   assign take = accept && !drop_q;
+  assign fill_last = fill_word_q == WordBits'(FineWords - 1);
 
   // Staged word, written into its buffer in the next cycle
   logic                                      st_valid_q;
@@ -129,7 +192,7 @@ module bmb_fine
       st_count_q <= '0;
       st_error_q <= 1'b0;
     end else begin
-      st_valid_q <= take && !deadline && !start_i;
+      st_valid_q <= take && !deadline && !start_i && !skip_now;
       if (take) begin
         st_buf_q   <= fill_buf_q;
         st_word_q  <= fill_word_q;
@@ -200,8 +263,8 @@ module bmb_fine
   end
 
   assign eng_win_valid = (pixel_cause == CauseNone) ? win_i.win_valid : 2'b00;
-  assign eng_start = active_q && !dead_q && eng_idle && buf_full_q[eng_buf_q];
-  assign eng_flush = deadline || start_i;
+  assign eng_start = active_q && !dead_q && !wd_q && eng_idle && buf_full_q[eng_buf_q];
+  assign eng_flush = deadline || start_i || wd_hit;
 
   bmb_fine_engine #(
       .Cfg(Cfg)
@@ -261,18 +324,29 @@ module bmb_fine
   assign rd_count = rd_word[rd_counter_q];
 
   // Output register
-  logic      res_valid_q;
-  rec_body_t res_q;
-  logic      last_q;
-  logic      out_free;
-  logic      load_engine;
-  logic      load_deadline;
-  rec_body_t record;
+  logic                        res_valid_q;
+  rec_body_t                   res_q;
+  logic                        last_q;
+  logic                        out_free;
+  logic                        load_engine;
+  logic                        load_deadline;
+  logic      [SpacingBits-1:0] spacing_q;
+  rec_body_t                   record;
 
   assign out_free = !res_valid_q || res_ready_i;
-  assign load_engine = active_q && !dead_q && !deadline && eng_done && out_free;
-  assign load_deadline = active_q && dead_q && (eng_pixel_q < PixelCountBits'(Pixels)) && out_free;
+  assign load_engine = active_q && !dead_q && !deadline && !wd_q && eng_done && out_free;
+  assign load_deadline = active_q && dead_q && (eng_pixel_q < PixelCountBits'(Pixels)) && out_free
+                       && ((flush_cause_q != CauseSequence) || (spacing_q == '0));
   assign eng_ack = load_engine;
+
+  // A word of the given-up pixel still being staged would mark its buffer full a cycle later,
+  // so the watchdog record waits for it
+  assign wd_hit = watchdog_i && active_q && !dead_q && (eng_pixel_q < PixelCountBits'(Pixels));
+  assign fill_on_engine = fill_pixel_q == eng_pixel_q;
+  assign load_watchdog = active_q && !dead_q && !deadline && wd_q && out_free
+                       && (eng_pixel_q < PixelCountBits'(Pixels))
+                       && !(st_valid_q && (st_buf_q == eng_buf_q));
+  assign skip_now = skip_q || (load_watchdog && fill_on_engine);
 
   always_comb begin
     record = '0;
@@ -281,7 +355,9 @@ module bmb_fine
     record.timestamp = frame_q.timestamp;
     record.status.degraded = frame_q.degraded;
     if (dead_q) begin
-      record.status.cause = CauseDeadline;
+      record.status.cause = flush_cause_q;
+    end else if (wd_q) begin
+      record.status.cause = CauseWatchdog;
     end else begin
       record.status.cause = pixel_cause;
       record.status.saturated = ctx_sat_q[eng_idx] || buf_sat_q[eng_buf_q];
@@ -297,6 +373,10 @@ module bmb_fine
       active_q         <= 1'b0;
       dead_q           <= 1'b0;
       drop_q           <= 1'b0;
+      flush_cause_q    <= CauseDeadline;
+      spacing_q        <= '0;
+      wd_q             <= 1'b0;
+      skip_q           <= 1'b0;
       frame_q          <= '0;
       fill_buf_q       <= 1'b0;
       fill_pixel_q     <= '0;
@@ -317,10 +397,12 @@ module bmb_fine
         rd_counter_q <= rd_bin[1:0];
       end
 
+      frame_q <= frame_marked;
+
       // Accepted words
       if (take) begin
         fill_word_q <= fill_word_q + 1'b1;
-        if (fill_word_q == WordBits'(FineWords - 1)) begin
+        if (fill_last) begin
           fill_buf_q   <= !fill_buf_q;
           fill_pixel_q <= fill_pixel_q + 1'b1;
         end
@@ -344,8 +426,14 @@ module bmb_fine
         end
       end
 
+      if (load_deadline) begin
+        spacing_q <= SpacingBits'(SequenceSpacing - 1);
+      end else if (spacing_q != '0) begin
+        spacing_q <= spacing_q - 1'b1;
+      end
+
       // Records
-      if (load_engine || load_deadline) begin
+      if (load_engine || load_deadline || load_watchdog) begin
         res_valid_q <= 1'b1;
         res_q       <= record;
         last_q      <= (eng_pixel_q == PixelCountBits'(Pixels - 1));
@@ -353,10 +441,20 @@ module bmb_fine
       end else if (res_ready_i) begin
         res_valid_q <= 1'b0;
       end
-      if (load_engine) begin
+      if (load_engine || load_watchdog) begin
         buf_full_q[eng_buf_q] <= 1'b0;
         eng_buf_q             <= !eng_buf_q;
       end
+
+      // Watchdog
+      if (load_watchdog) begin
+        wd_q <= wd_hit && (eng_pixel_q != PixelCountBits'(Pixels - 1));
+      end else if (wd_hit) begin
+        wd_q <= 1'b1;
+      end else if (eng_pixel_q == PixelCountBits'(Pixels)) begin
+        wd_q <= 1'b0;
+      end
+      skip_q <= skip_now && !(take && fill_last);
       if (res_valid_q && res_ready_i && last_q) begin
         active_q <= 1'b0;
         last_q   <= 1'b0;
@@ -364,43 +462,57 @@ module bmb_fine
 
       // Deadline: stop filling and estimating, the rest of the frame gets deadline records
       if (deadline) begin
-        dead_q     <= 1'b1;
-        drop_q     <= 1'b1;
-        buf_full_q <= '0;
+        dead_q        <= 1'b1;
+        drop_q        <= 1'b1;
+        flush_cause_q <= CauseDeadline;
+        wd_q          <= 1'b0;
+        skip_q        <= 1'b0;
+        buf_full_q    <= '0;
       end
 
+      // An aborted frame reads no scan words
       if (start_i) begin
-        active_q     <= 1'b1;
-        dead_q       <= 1'b0;
-        drop_q       <= 1'b0;
-        frame_q      <= frame_i;
-        fill_buf_q   <= 1'b0;
-        fill_pixel_q <= '0;
-        fill_word_q  <= '0;
-        buf_full_q   <= '0;
-        eng_buf_q    <= 1'b0;
-        eng_pixel_q  <= '0;
-        last_q       <= 1'b0;
+        active_q      <= 1'b1;
+        dead_q        <= frame_i.aborted;
+        drop_q        <= 1'b0;
+        flush_cause_q <= frame_i.aborted ? CauseSequence : CauseDeadline;
+        wd_q          <= 1'b0;
+        skip_q        <= 1'b0;
+        frame_q       <= frame_i;
+        frame_q.stale <= stale_start;
+        fill_buf_q    <= 1'b0;
+        fill_pixel_q  <= '0;
+        fill_word_q   <= '0;
+        buf_full_q    <= '0;
+        eng_buf_q     <= 1'b0;
+        eng_pixel_q   <= '0;
+        last_q        <= 1'b0;
       end
     end
   end
 
+  // Every record in the output register belongs to frame_q, so it takes the frame's mark
   assign busy_o = active_q;
+  assign progress_o = take || (res_valid_q && res_ready_i);
   assign res_valid_o = res_valid_q;
   assign res_o.body = res_q;
-  assign res_o.stale = 1'b0;
-
-  // Not built yet: watchdog, sweep marks and the context window
-  assign progress_o = 1'b0;
-  assign ctx_rd_o = '0;
+  assign res_o.stale = frame_marked.stale;
 
   // Assertions
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    res_valid_o && !res_ready_i |=> res_valid_o && $stable(
-      res_o
+      res_o.body
   ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   res_valid_o && !res_ready_i && res_o.stale |=> res_o.stale);
+  // An aborted frame never reads the scan, and a given-up pixel is never estimated
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active_q && frame_q.aborted |-> !scan_ready_o && dead_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skip_q |-> !st_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_watchdog |-> !buf_full_q[eng_buf_q]
+                                                                          || !fill_on_engine);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ctx_valid_i |-> {1'b0, ctx_i.pixel} < (PixelBits + 1)'(Pixels));
   // Words of half 1 come only while a frame is estimated, in pixel and word order

@@ -9,7 +9,7 @@ import sys
 
 RANGE_TOLERANCE_MM = 2.0
 INTENSITY_TOLERANCE = 1.0
-CAUSE_NONE, CAUSE_ECC, CAUSE_DEADLINE = 0, 1, 2
+CAUSE_NONE, CAUSE_ECC, CAUSE_DEADLINE, CAUSE_WATCHDOG = 0, 1, 2, 4
 RECORD_FIELDS = 16
 RETURN_FIELDS = 5
 FRAME_WRAP = 1 << 12
@@ -124,6 +124,8 @@ def main():
     parser.add_argument("--ecc-line", type=int, default=-1)
     parser.add_argument("--deadline", action="store_true")
     parser.add_argument("--directed", action="store_true")
+    parser.add_argument("--watchdog", type=int, default=0,
+                        help="watchdog records expected in the first frame")
     args = parser.parse_args()
 
     estimate_pixel = load_model(args.model)
@@ -143,6 +145,7 @@ def main():
     boundary = 0
     near_floors = 0
     deadline_records = 0
+    watchdog_records = 0
     worst = (0.0, -1)
 
     if len(records) != len(cases):
@@ -172,6 +175,14 @@ def main():
                 fail("deadline record without a deadline")
             if saturated != 0 or any(record[6:]):
                 fail("deadline record with saturation or returns")
+            continue
+        # A pixel given up by the watchdog has no returns and no flags; tb_fine checks which
+        if cause == CAUSE_WATCHDOG and case[2] != CAUSE_WATCHDOG:
+            watchdog_records += 1
+            if frame != 0 or watchdog_records > args.watchdog:
+                fail("watchdog record without a pulse")
+            if saturated != 0 or any(record[6:]):
+                fail("watchdog record with saturation or returns")
             continue
         if deadline_records and frame == 0 and args.deadline:
             fail("ordinary record after a deadline record")
@@ -231,6 +242,8 @@ def main():
             check(4, lambda r: r[5] == CAUSE_NONE and not any(r[6:]), "pixel with no window")
     if args.deadline and deadline_records == 0:
         failures.append("no deadline record")
+    if watchdog_records != args.watchdog:
+        failures.append(f"{watchdog_records} watchdog records, expected {args.watchdog}")
 
     for failure in failures[:30]:
         print("compare:", failure)
@@ -239,7 +252,7 @@ def main():
     print(f"compare: {len(records)} records, {compared} returns compared, "
           f"{boundary} pixels matched with the ambient moved by one step, "
           f"{near_floors} confidences taken at a floor of I or B, "
-          f"{deadline_records} deadline records")
+          f"{deadline_records} deadline records, {watchdog_records} watchdog records")
     print(f"compare: worst range error {worst[0]:.3f} mm (pixel line {worst[1]}), "
           f"limit {RANGE_TOLERANCE_MM} mm")
     if failures or (compared == 0 and not args.deadline):

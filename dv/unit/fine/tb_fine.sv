@@ -29,7 +29,12 @@ module tb_fine;
   logic                        start;
   frame_info_t                 frame_info;
   logic                        deadline;
+  logic                        watchdog;
   logic                        busy;
+  logic                        progress;
+  logic        [   TsBits-1:0] timestamp;
+  logic                        ts_sweep;
+  logic        [PixelBits-1:0] ctx_rd_pixel;
   logic                        scan_valid;
   scan_word_t                  scan;
   logic                        scan_ready;
@@ -42,32 +47,49 @@ module tb_fine;
   bmb_fine #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .ctrl_i      (ctrl),
-      .ctx_valid_i (ctx_valid),
-      .ctx_i       (ctx),
-      .win_pixel_o (win_pixel),
-      .win_i       (win),
-      .start_i     (start),
-      .frame_i     (frame_info),
-      .deadline_i  (deadline),
-      .watchdog_i  (1'b0),
-      .busy_o      (busy),
-      .progress_o  (),
-      .timestamp_i ('0),
-      .ts_sweep_i  (1'b0),
-      .ctx_rd_pixel_i('0),
-      .ctx_rd_o    (ctx_rd),
-      .scan_valid_i(scan_valid),
-      .scan_i      (scan),
-      .scan_ready_o(scan_ready),
-      .res_valid_o (res_valid),
-      .res_o       (res_word),
-      .res_ready_i (res_ready)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .ctrl_i        (ctrl),
+      .ctx_valid_i   (ctx_valid),
+      .ctx_i         (ctx),
+      .win_pixel_o   (win_pixel),
+      .win_i         (win),
+      .start_i       (start),
+      .frame_i       (frame_info),
+      .deadline_i    (deadline),
+      .watchdog_i    (watchdog),
+      .busy_o        (busy),
+      .progress_o    (progress),
+      .timestamp_i   (timestamp),
+      .ts_sweep_i    (ts_sweep),
+      .ctx_rd_pixel_i(ctx_rd_pixel),
+      .ctx_rd_o      (ctx_rd),
+      .scan_valid_i  (scan_valid),
+      .scan_i        (scan),
+      .scan_ready_o  (scan_ready),
+      .res_valid_o   (res_valid),
+      .res_o         (res_word),
+      .res_ready_i   (res_ready)
   );
 
   assign res = res_word.body;
+
+  // Stale mark of the running frame: set by a sweep at an age of 16,384 ticks or more, and
+  // visible already in the sweep cycle
+  logic        marked = 1'b0;
+  logic        sweep_marks;
+  logic [15:0] age;
+
+  assign age = timestamp - frame_info.timestamp;
+  assign sweep_marks = ts_sweep && (age >= 16'(StaleTicks));
+
+  always @(posedge clk) begin
+    if (start) begin
+      marked <= 1'b0;
+    end else if (sweep_marks) begin
+      marked <= 1'b1;
+    end
+  end
 
   // Frame contents from the case file
   int         header   [HeaderFields];
@@ -103,6 +125,20 @@ module tb_fine;
   int worst_scan_stall = 0;
   int scan_stall;
   int errors = 0;
+
+  // Aborted frame ahead of the case frames, watchdog pulses and the wrap sweep in one frame
+  localparam int unsigned AbortFrame = 4095;
+  localparam int unsigned AbortTimestamp = 12345;
+  bit abort_first;
+  int watchdog_after[$];
+  int watchdog_pixels[$];
+  int watchdog_records;
+  int sweep_after = -1;
+  int sweep_cycle;
+  bit sweep_sent;
+  int stale_records;
+  int quiet_cycles;
+  int worst_quiet = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -161,6 +197,28 @@ module tb_fine;
     end
     @(posedge clk);
     ctx_valid <= 1'b0;
+    check_context();
+  endtask
+
+  // The context window answers one cycle after the pixel is presented
+  task automatic check_context();
+    for (int p = 0; p < PixelsMax; p++) begin
+      ctx_t expected = '0;
+      expected.pixel = PixelBits'(p);
+      if (p < Pixels) begin
+        expected.win_valid = win_table[p].win_valid;
+        expected.ambient = AmbientBits'(ambient[p]);
+        expected.cause = cause_e'(cause[p]);
+        expected.saturated = 1'(saturated[p]);
+      end
+      ctx_rd_pixel <= PixelBits'(p);
+      @(posedge clk);
+      @(posedge clk);
+      if (ctx_rd !== expected) begin
+        $error("context window of pixel %0d reads %h, expected %h", p, ctx_rd, expected);
+        errors++;
+      end
+    end
   endtask
 
   task automatic drive_scan(int line_base);
@@ -217,6 +275,28 @@ module tb_fine;
     while (expected_pixel < Pixels) begin
       @(negedge clk);
       if (res_valid && res_ready) begin
+        if (res_word.stale != (marked || sweep_marks)) begin
+          $error("frame %0d pixel %0d: stale %0d at cycle %0d, expected %0d", frame_index,
+                 res.pixel, res_word.stale, cycle, marked || sweep_marks);
+          errors++;
+        end
+        // A context cause of watchdog from the peak search is not a pulse of this frame
+        if (res_word.stale) begin
+          stale_records++;
+        end
+        if (res.status.cause == CauseWatchdog && cause[res.pixel] != int'(CauseWatchdog)) begin
+          watchdog_records++;
+          if (!(int'(res.pixel) inside {watchdog_pixels})) begin
+            $error("frame %0d: watchdog record for pixel %0d, pulses came at pixels %p",
+                   frame_index, res.pixel, watchdog_pixels);
+            errors++;
+          end
+          if (res.status.saturated || res.ret != '0) begin
+            $error("frame %0d: watchdog record of pixel %0d has flags or returns", frame_index,
+                   res.pixel);
+            errors++;
+          end
+        end
         if (int'(res.pixel) != expected_pixel) begin
           $error("frame %0d: record of pixel %0d where %0d was expected", frame_index, res.pixel,
                  expected_pixel);
@@ -233,6 +313,85 @@ module tb_fine;
       @(posedge clk);
       res_ready <= ($urandom_range(99) < ready_percent);
     end
+  endtask
+
+  // Each pulse gives up the pixel whose record is next: the one not yet accepted, or the one
+  // after it when that record already waits in the output register
+  task automatic send_watchdogs();
+    if (frame_index != 0) begin
+      return;
+    end
+    foreach (watchdog_after[index]) begin
+      wait (records_seen >= watchdog_after[index]);
+      @(negedge clk);
+      watchdog_pixels.push_back(records_seen + ((res_valid && !res_ready) ? 1 : 0));
+      @(posedge clk);
+      watchdog <= 1'b1;
+      @(posedge clk);
+      watchdog <= 1'b0;
+    end
+  endtask
+
+  // A sweep at an age of 16,383 ticks leaves the frame alone, one at 16,384 marks it
+  task automatic send_sweeps();
+    if (frame_index != 1 || sweep_after < 0) begin
+      return;
+    end
+    wait (records_seen >= sweep_after);
+    @(posedge clk);
+    timestamp <= frame_info.timestamp + TsBits'(StaleTicks - 1);
+    ts_sweep  <= 1'b1;
+    @(posedge clk);
+    ts_sweep <= 1'b0;
+    repeat (5) @(posedge clk);
+    timestamp <= frame_info.timestamp + TsBits'(StaleTicks);
+    ts_sweep  <= 1'b1;
+    sweep_cycle = records_seen;
+    sweep_sent  = 1'b1;
+    @(posedge clk);
+    ts_sweep <= 1'b0;
+  endtask
+
+  // Sequence records of an aborted frame, checked here against the interface rules
+  task automatic run_aborted_frame();
+    int expected_pixel = 0;
+    @(posedge clk);
+    start <= 1'b1;
+    frame_info <= '0;
+    frame_info.frame <= FrameBits'(AbortFrame);
+    frame_info.timestamp <= TsBits'(AbortTimestamp);
+    frame_info.degraded <= 1'b1;
+    frame_info.aborted <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+    frame_info.aborted <= 1'b0;
+    while (expected_pixel < Pixels) begin
+      @(negedge clk);
+      if (scan_ready) begin
+        $error("aborted frame: scan_ready_o high");
+        errors++;
+      end
+      if (res_valid && res_ready) begin
+        if (int'(res.pixel) != expected_pixel || res.frame != FrameBits'(AbortFrame) ||
+            res.timestamp != TsBits'(AbortTimestamp) || !res.status.degraded ||
+            res.status.saturated || res.status.cause != CauseSequence || res.ret != '0 ||
+            res_word.stale) begin
+          $error("aborted frame: record %h where pixel %0d with cause sequence was expected",
+                 res_word, expected_pixel);
+          errors++;
+        end
+        expected_pixel++;
+      end
+      @(posedge clk);
+      res_ready <= ($urandom_range(99) < ready_percent);
+    end
+    res_ready <= 1'b0;
+    @(posedge clk);
+    if (busy) begin
+      $error("aborted frame: busy_o still high after the last record");
+      errors++;
+    end
+    $display("tb_fine: aborted frame, %0d records with cause sequence", expected_pixel);
   endtask
 
   task automatic send_deadline();
@@ -263,6 +422,8 @@ module tb_fine;
       drive_scan(line_base);
       collect_records();
       send_deadline();
+      send_watchdogs();
+      send_sweeps();
     join
     res_ready <= 1'b0;
     @(posedge clk);
@@ -274,6 +435,32 @@ module tb_fine;
       worst_frame_cycles = cycle - frame_start_cycle;
     end
   endtask
+
+  // Which way each given-up pixel went: words still arriving, or a full buffer released
+  int give_up_filling = 0;
+  int give_up_full = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.load_watchdog) begin
+      if (dut.fill_on_engine) begin
+        give_up_filling++;
+      end else begin
+        give_up_full++;
+      end
+    end
+  end
+
+  // Longest stretch of busy cycles without a progress pulse
+  always @(posedge clk) begin
+    if (!busy || progress) begin
+      quiet_cycles <= 0;
+    end else begin
+      quiet_cycles <= quiet_cycles + 1;
+      if (quiet_cycles + 1 > worst_quiet) begin
+        worst_quiet <= quiet_cycles + 1;
+      end
+    end
+  end
 
   // Cycle watchdog
   always @(posedge clk) begin
@@ -293,8 +480,25 @@ module tb_fine;
         ) || !$value$plusargs(
             "records=%s", records_path
         )) begin
-      $fatal(1, "usage: +cases=FILE +records=FILE [+ecc_line=N] [+deadline_after=N]");
+      $fatal(1, {"usage: +cases=FILE +records=FILE [+ecc_line=N] [+deadline_after=N]",
+                 " [+abort_first] [+watchdog_after=N,M] [+sweep_after=N]"});
     end
+    begin
+      string list;
+      int first;
+      int second;
+      if ($value$plusargs("watchdog_after=%s", list)) begin
+        if ($sscanf(list, "%d,%d", first, second) == 2) begin
+          watchdog_after = '{first, second};
+        end else if ($sscanf(list, "%d", first) == 1) begin
+          watchdog_after = '{first};
+        end else begin
+          $fatal(1, "+watchdog_after=%s is not one or two numbers", list);
+        end
+      end
+    end
+    abort_first = $test$plusargs("abort_first");
+    void'($value$plusargs("sweep_after=%d", sweep_after));
     void'($value$plusargs("ecc_line=%d", ecc_line));
     void'($value$plusargs("deadline_after=%d", deadline_after));
     void'($value$plusargs("ready_percent=%d", ready_percent));
@@ -327,6 +531,15 @@ module tb_fine;
     start = 1'b0;
     frame_info = '0;
     deadline = 1'b0;
+    watchdog = 1'b0;
+    timestamp = '0;
+    ts_sweep = 1'b0;
+    ctx_rd_pixel = '0;
+    quiet_cycles = 0;
+    watchdog_records = 0;
+    sweep_cycle = -1;
+    sweep_sent = 1'b0;
+    stale_records = 0;
     scan_valid = 1'b0;
     scan = '0;
     res_ready = 1'b0;
@@ -337,6 +550,9 @@ module tb_fine;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
+    if (abort_first) begin
+      run_aborted_frame();
+    end
     while (read_frame()) begin
       run_frame(line_base);
       line_base += Pixels;
@@ -347,6 +563,27 @@ module tb_fine;
     $display(
         "tb_fine: build %0d, %0d frames, worst frame %0d cycles, longest scan stall %0d cycles",
         Build, frame_index, worst_frame_cycles, worst_scan_stall);
+    $display("tb_fine: longest busy stretch without progress %0d cycles, %0d watchdog records",
+             worst_quiet, watchdog_records);
+    if (watchdog_after.size() != 0) begin
+      $display("tb_fine: given up while its words arrived %0d, with a full buffer %0d",
+               give_up_filling, give_up_full);
+    end
+    if (watchdog_records != watchdog_after.size()) begin
+      $error("%0d watchdog records for %0d pulses", watchdog_records, watchdog_after.size());
+      errors++;
+    end
+    if (sweep_after >= 0) begin
+      $display("tb_fine: sweep marked the second frame after %0d records, %0d stale records",
+               sweep_cycle, stale_records);
+      if (!sweep_sent || stale_records == 0) begin
+        $error("the sweep never marked a record");
+        errors++;
+      end
+    end else if (stale_records != 0) begin
+      $error("%0d stale records without a sweep", stale_records);
+      errors++;
+    end
     if (frame_index == 0) begin
       $error("case file holds no pixel lines");
       errors++;
