@@ -455,24 +455,12 @@ The ``COVER`` lines count what each run reached. Counts below are from the runs 
 Known failures
 --------------
 
-The tests below fail against the current design. They stay in ``make test`` and are listed
-in ``TB_TOP_KNOWN_FAIL`` in ``dv/tb/Makefile.inc`` with their reasons. Each still runs,
-prints its figures and its failure with the reason, and does not fail the run. A listed test
-that passes prints a note that it should be taken off the list. Each case names the section
-that decides it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 50 25
-
-   * - Tests
-     - Stimulus, expected, seen
-     - Decided by
-   * - ``top-registers_header``, ``top-selftest``
-     - Reads of ``LG`` and the table steps of the self-test. Expected an answer on the
-       last-good table port. Seen none, because the result store does not build the table
-       yet.
-     - :doc:`interface`, Last-good table and Self-test
+A test that fails against the current design stays in ``make test`` and is listed in
+``TB_TOP_KNOWN_FAIL`` in ``dv/tb/Makefile.inc`` with its reason and, in a table here, with
+its stimulus, the expected and the seen result and the section that decides it. Such a test
+still runs and prints its figures and its failure, but does not fail the run. A listed test
+that passes prints a note that it should be taken off the list. No test is listed at
+present.
 
 Not covered
 -----------
