@@ -295,7 +295,7 @@ it.
      - Answered from the snapshot in the cycle after the request is taken, without the port.
 
 The register unit's requests are taken one at a time: ``lg_req_ready_o`` is low from the
-cycle after a request is taken until its response. A word-0 read takes at most
+cycle after a request is taken up to and including the cycle of its response. A word-0 read takes at most
 ``1 + (Cfg.Pixels + 3) + 32 + 4`` cycles from request to response (168 in the default build),
 well inside the 300 cycles of :doc:`interface`, and an assertion checks the 300-cycle bound.
 The longest word-0 read seen by the unit testbench is 134 cycles in the default build

@@ -39,6 +39,7 @@ module bmb_result_queue
   logic [    Depth-1:0] stale_q;
   logic [    Depth-1:0] old_entry;
   logic [    Depth-1:0] newly;
+  logic [    Depth-1:0] newly_q;
   logic [  PtrBits-1:0] rd_ptr_q;
   logic [  PtrBits-1:0] wr_ptr_q;
   logic [CountBits-1:0] count_q;
@@ -71,7 +72,7 @@ module bmb_result_queue
   always_comb begin
     marked = '0;
     for (int i = 0; i < Depth; i++) begin
-      marked = marked + CountBits'(newly[i]);
+      marked = marked + CountBits'(newly_q[i]);
     end
   end
 
@@ -83,6 +84,7 @@ module bmb_result_queue
       count_q    <= '0;
       occupied_q <= '0;
       stale_q    <= '0;
+      newly_q    <= '0;
       marked_o   <= '0;
     end else begin
       if (push) begin
@@ -107,6 +109,8 @@ module bmb_result_queue
         stale_q[wr_ptr_q]    <= in_stale_i;
       end
 
+      // The count is a stage behind the marks, off the subtract path
+      newly_q  <= newly;
       marked_o <= marked;
     end
   end
