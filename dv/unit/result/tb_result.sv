@@ -245,7 +245,7 @@ module tb_result
   logic [1:0] error_resp = 2'b10;
   bit b_hold = 1'b0;
   int b_accepted = 0;
-  int aw_first_cycle[$];
+  int last_wlast_cycle = 0;
 
   // Sampled and driven on the falling edge, so each handshake is seen as it was at the rising edge
   always @(negedge clk) begin
@@ -270,6 +270,7 @@ module tb_result
             errors++;
           end
           if (wlast) begin
+            last_wlast_cycle = cycle;
             b_queue.push_back(aw_queue.pop_front());
             b_due.push_back(cycle + b_delay);
             w_count = 0;
@@ -560,10 +561,12 @@ module tb_result
     end
     step(5);
     timestamp = 16'd100 + 16'd16384;
+    // The timestamp falls back at once, so a record that reaches the commit point in the mark
+    // cycle without its mark would pass the age check
     sweep_now();
-    step(Pixels + 10);
     timestamp = 16'd105;
-    awready   = 1'b1;
+    step(Pixels + 10);
+    awready = 1'b1;
     wait_quiet();
     if (int'(stat.dropped_age) != dropped_before + 19) begin
       $display("ERROR dropped_age %0d expected 19", int'(stat.dropped_age) - dropped_before);
@@ -587,7 +590,8 @@ module tb_result
     ctrl.max_age = '1;
     for (int n = 0; n < 64; n++) begin
       int p = n % Pixels;
-      int age = $urandom_range(0, 300);
+      // Directed ages on both sides of the limit, then random ones
+      int age = (n < 4) ? 149 + n : $urandom_range(0, 300);
       logic [119:0] body = make_body(p, timestamp - 16'(age), 2);
       ctrl.max_age[p] = 14'd150;
       send(body);
@@ -635,6 +639,12 @@ module tb_result
     begin
       int start = cycle;
       while (!stat.halted && cycle - start < 500) step();
+      // A response in cycle t + WATCHDOG is on time, so the halt shows from t + WATCHDOG + 1
+      if (cycle - last_wlast_cycle != 50 + 1) begin
+        $display("ERROR watchdog halt %0d cycles after the last W beat, expected %0d",
+                 cycle - last_wlast_cycle, 50 + 1);
+        errors++;
+      end
       if (!stat.halted || stat.error_cause != 2'd1 || stat.error_addr != RingBase) begin
         $display("ERROR watchdog: halted %0d cause %0d addr 0x%08h", stat.halted, stat.error_cause,
                  stat.error_addr);
