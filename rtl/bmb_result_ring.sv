@@ -445,17 +445,16 @@ module bmb_result_ring
       bready_q <= 1'b1;
       cycle_q  <= cycle_q + 1'b1;
 
+      // A late response can meet the timeout of the next burst
       if (timeout) begin
         b_ptr_q <= aw_ptr_q;
-        owed_q  <= owed_q + (DescBits + 2)'(outstanding);
       end else if (b_tracked) begin
         b_ptr_q <= b_ptr_q + 1'b1;
         if (b_okay) begin
           sent_q <= sent_q + 32'(b_len);
         end
-      end else if (b_late) begin
-        owed_q <= owed_q - 1'b1;
       end
+      owed_q <= owed_q + (timeout ? (DescBits + 2)'(outstanding) : '0) - (DescBits + 2)'(b_late);
 
       if (enable_rise) begin
         wptr_q <= '0;
