@@ -281,6 +281,14 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
      - ``STATUS.IDLE`` at most 4,112 cycles after the last marker: the timeout, the clear
        of half 0 (at most the 2,048 cycles of the power-up clear) and 64 cycles for the
        drain and the read (:doc:`sequencer`, Abort)
+   * - ``test-top-watchdog``
+     - ``WATCHDOG`` of 4 cycles from coarse shot 60 to the fine start, so the peak search
+       gives up pixels at the edges of its scan, and 300 cycles otherwise, so the
+       estimator gives up pixels that take long. Three frames with every checker, the
+       WATCHDOG event
+     - at least one context entry and one record of the estimator's own with cause
+       watchdog, every other record against the model, one record per pixel and frame
+       (:doc:`interface`, Aborted frames and watchdogs)
    * - ``test-top-ecc``
      - A single-bit flip in a coarse word during accumulation, and a double-bit flip in a
        word of pixel 100 while the peak search of the next frame runs, both through the
@@ -350,13 +358,18 @@ Seed 1, every assertion on.
        the queue empty
      - as specified
    * - ``test-top-marker_timeout``
-     - ``irq_o`` high 2,005 cycles and ``STATUS.IDLE`` 3,041 cycles after the last marker,
-       ``EVENT_STATUS`` 0x1000 and one MARKER_TIMEOUT vector
+     - ``irq_o`` high 2,005 cycles and ``STATUS.IDLE`` 3,038 cycles after the last marker,
+       ``EVENT_STATUS`` 0x1000 and one MARKER_TIMEOUT vector, 128 records with cause
+       sequence for the timed-out frame
      - at most 4,112
    * - ``test-top-clip_fine``
      - pixel 9: 2,844,000 accepted, 8,190 counts, ``LOSS`` 2,835,810, of which 139,905
        clipped in the coarse phase and 2,695,905 in the fine phase, no drop
      - more than 1,048,576 clipped in the fine phase, invariant exact
+   * - ``test-top-watchdog``
+     - 4 context entries and 6 records with cause watchdog, 506 records checked against
+       the model
+     - at least one of each
    * - ``test-top-reset_fine_lost_marker``
      - ``COARSE_SHOTS`` 400 without PSLVERR, ``REJ_PHASE`` 2, ``ACCEPTED`` 0, 256 records
        after reset, ``SHOTS_LOST`` and ``DEGRADED_FRAMES`` 0
@@ -453,8 +466,8 @@ Not covered
 These parts of the plan are not in the top-level tests yet: the ECC injection campaign
 (one fault of each kind per pixel and frame), stuck address bits, the ``INJECT`` registers
 and the maintenance port, the self-test, lost markers across a frame boundary and the
-re-grid rule (modelled by the tracker, not driven), the watchdog, the wrap sweep and the
-last-good table with its freshness check, ring re-enable with bursts outstanding, and the
+re-grid rule (modelled by the tracker, not driven), the ``WATCHDOGS`` counter (the
+register unit does not show it yet), the wrap sweep and the last-good table with its freshness check, ring re-enable with bursts outstanding, and the
 10,000-pixel accuracy run, which belongs to the fine estimator's testbench. The frame
 timestamp is checked for consistency within a frame, not against the prescaler. The testbench does not judge the exact cycle at
 which the marker timeout ends the phase, only that events are rejected from 16 cycles after

@@ -409,7 +409,8 @@ class bmb_tb_sb;
     ref_ingress.write_window(entry);
     ctx_store[frames.frame * PixelsMax + pixel] = entry;
     if (entry.win_valid != 0) ctx_windows++;
-    if (entry.cause == CauseDeadline) return;
+    // A pixel given up at a deadline or by the watchdog has an entry with no windows
+    if (entry.cause inside {CauseDeadline, CauseWatchdog}) return;
     if (!coarse_fresh[pixel]) begin
       fail($sformatf("invariant 2: ctx of pixel %0d with no coarse histogram scanned this frame",
                      pixel));

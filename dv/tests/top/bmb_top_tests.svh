@@ -170,6 +170,43 @@
     check_record_count();
   endtask
 
+  // Engine watchdogs (Interface specification, Aborted frames and watchdogs). A limit of 4
+  // cycles while the peak search runs gives up its pixels at the edges of the scan, and 300
+  // cycles while the estimator runs gives up the pixels that take long to estimate. Every
+  // pixel must still get one entry and one record, and every record that was not given up
+  // must still match the model.
+  task automatic test_watchdog();
+    bit [31:0] events;
+    int unsigned peak_given_up = 0;
+    reset_block();
+    wait_cleared();
+    setup_block(64, 16, 24);
+    scene_targets(1.0, 0.6);
+    reg_write("WATCHDOG", 300);
+    start_frames();
+    run_frames(1);
+    for (int frame = 0; frame < 2; frame++) begin
+      while (sb.frames.phase != PhaseCoarse || sb.frames.index < 60) cycles(16);
+      reg_write("WATCHDOG", 4);
+      while (sb.frames.phase != PhaseFine) cycles(16);
+      reg_write("WATCHDOG", 300);
+    end
+    run_frames(1);
+    stop_frames();
+    drain_block();
+    final_checks(1'b1);
+    foreach (sb.ctx_store[key]) if (sb.ctx_store[key].cause == CauseWatchdog) peak_given_up++;
+    reg_read("EVENT_STATUS", events);
+    $display("FIGURE watchdog entries given up %0d, records with cause watchdog %0d, records checked %0d",
+             peak_given_up, sb.res_cause[CauseWatchdog], sb.res_checked);
+    if (peak_given_up == 0) fail("the peak search gave up no pixel at a limit of 4 cycles");
+    if (sb.res_cause[CauseWatchdog] <= longint'(peak_given_up))
+      fail("the fine estimator gave up no pixel at a limit of 300 cycles");
+    if (sb.res_checked == 0) fail("no record was checked against the model");
+    if (!events[SrcWatchdog]) fail("WATCHDOG event missing");
+    check_record_count();
+  endtask
+
   // Bit flips in the histogram macros through their model hooks: a single-bit error during
   // accumulation and a double-bit error in the middle of the peak search
   task automatic flip_word_bits(int unsigned half, int unsigned pixel, int unsigned word,
@@ -809,6 +846,7 @@
       "reset": test_reset();
       "ring": test_ring();
       "abort": test_abort();
+      "watchdog": test_watchdog();
       "ecc": test_ecc();
       "two_bin": test_two_bin();
       "irq_clear": test_irq_clear();
