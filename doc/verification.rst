@@ -368,7 +368,8 @@ Seed 1, every assertion on.
      - more than 1,048,576 clipped in the fine phase, invariant exact
    * - ``test-top-watchdog``
      - 4 context entries and 6 records with cause watchdog, 506 records checked against
-       the model
+       the model. The peak search gave up 2 pixels before their last word was taken and 2
+       after it
      - at least one of each
    * - ``test-top-reset_fine_lost_marker``
      - ``COARSE_SHOTS`` 400 without PSLVERR, ``REJ_PHASE`` 2, ``ACCEPTED`` 0, 256 records

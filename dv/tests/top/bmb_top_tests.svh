@@ -175,6 +175,20 @@
   // cycles while the estimator runs gives up the pixels that take long to estimate. Every
   // pixel must still get one entry and one record, and every record that was not given up
   // must still match the model.
+  int unsigned peak_skips = 0;
+  int unsigned peak_discards = 0;
+
+  // Which way the peak search gave up each pixel, seen inside the design for coverage only
+  task automatic watch_peak_give_ups();
+    forever begin
+      @(negedge clk);
+      if (u_dut.u_peak.give_up) begin
+        if (u_dut.u_peak.in_pixel_q == u_dut.u_peak.out_pixel_q) peak_skips++;
+        else peak_discards++;
+      end
+    end
+  endtask
+
   task automatic test_watchdog();
     bit [31:0] events;
     int unsigned peak_given_up = 0;
@@ -183,6 +197,9 @@
     setup_block(64, 16, 24);
     scene_targets(1.0, 0.6);
     reg_write("WATCHDOG", 300);
+    fork
+      watch_peak_give_ups();
+    join_none
     start_frames();
     run_frames(1);
     for (int frame = 0; frame < 2; frame++) begin
@@ -199,6 +216,8 @@
     reg_read("EVENT_STATUS", events);
     $display("FIGURE watchdog entries given up %0d, records with cause watchdog %0d, records checked %0d",
              peak_given_up, sb.res_cause[CauseWatchdog], sb.res_checked);
+    $display("COVER watchdog peak pixels given up before their last word %0d, after it %0d",
+             peak_skips, peak_discards);
     if (peak_given_up == 0) fail("the peak search gave up no pixel at a limit of 4 cycles");
     if (sb.res_cause[CauseWatchdog] <= longint'(peak_given_up))
       fail("the fine estimator gave up no pixel at a limit of 300 cycles");
