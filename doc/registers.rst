@@ -45,8 +45,8 @@ exceptions:
 * A read of ``LOSS`` or ``CONTEXT`` takes one wait state. The pixel index goes to the
   ingress or the fine estimator from the setup phase on, and the entry arrives one cycle
   later.
-* A read of ``LG`` waits for the result store. In the first access cycle the unit asks for
-  the word on the table port, and ``PREADY`` rises in the cycle after the answer arrives.
+* A read of ``LG`` waits for the result store. Its request reaches the table port in the
+  cycle after the first access cycle, and ``PREADY`` is high in the cycle after the answer.
   Word 0 waits for the table SRAM, at most 300 cycles because the wrap sweep goes first.
   Words 1 to 3 come from the result store's snapshot after a few cycles. The port is shared
   with the self-test, so a read that meets a self-test request waits for that request to be
