@@ -205,7 +205,7 @@ An event in the same cycle as the clear is logged.
 
 The log is read through a snapshot, so that the six registers always describe one event. A
 read of ``ERRLOG_KIND`` returns the live kind, slice and half and copies the rest of the log
-into the snapshot in the same cycle. ``ERRLOG_BANK`` to ``ERRLOG_FRAME`` then read the
+into the snapshot in its setup phase. ``ERRLOG_BANK`` to ``ERRLOG_FRAME`` then read the
 snapshot, even when a new event replaces the logged one in between. Reset and every write
 to ``ERRLOG_KIND`` clear the snapshot's valid bit, and without a valid snapshot these five
 registers read NO-SNAPSHOT (0x8000_0004). A handler therefore reads ``ERRLOG_KIND`` first,
