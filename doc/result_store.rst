@@ -292,10 +292,11 @@ it.
    * - ``LgRead`` word 0
      - Reads, corrects and checks the entry. Answered three cycles after its port access.
    * - ``LgRead`` words 1 to 3
-     - Answered from the snapshot in the cycle after the request is taken, without the port.
+     - Answered from the snapshot in the cycle the request is taken, without the port.
 
-The register unit's requests are taken one at a time: ``lg_req_ready_o`` is low from the
-cycle after a request is taken up to and including the cycle of its response. A word-0 read takes at most
+The register unit's requests are taken one at a time. After a word-0 read, a write or an
+invalidate is taken, ``lg_req_ready_o`` stays low up to and including the cycle of its
+response. Words 1 to 3 keep it high. A word-0 read takes at most
 ``1 + (Cfg.Pixels + 3) + 32 + 4`` cycles from request to response (168 in the default build),
 well inside the 300 cycles of :doc:`interface`, and an assertion checks the 300-cycle bound.
 The longest word-0 read seen by the unit testbench is 134 cycles in the default build

@@ -182,8 +182,14 @@ module bmb_result_table
 
   // Host requests, one at a time
   assign lg_req_ready_o = !host_busy_q;
-  assign host_snap_read = host_busy_q && (host_q.op == LgRead) && (host_q.word != '0);
-  assign host_needs_port = host_busy_q && !host_issued_q && !host_snap_read;
+  // Words 1 to 3 are answered in the cycle they are taken, so they never make the unit busy
+  // and the word of a held request is not needed
+  logic unused_word;
+  assign unused_word = ^host_q.word;
+
+  assign host_snap_read = lg_req_valid_i && !host_busy_q && (lg_req_i.op == LgRead)
+      && (lg_req_i.word != '0);
+  assign host_needs_port = host_busy_q && !host_issued_q;
   assign host_urgent = host_wait_q == WaitBits'(HostWaitMax);
 
   // Arbitration: the sweep holds the port for its whole walk
@@ -294,7 +300,7 @@ module bmb_result_table
       host_q        <= '0;
       host_wait_q   <= '0;
     end else begin
-      if (lg_req_valid_i && lg_req_ready_o) begin
+      if (lg_req_valid_i && lg_req_ready_o && !host_snap_read) begin
         host_busy_q   <= 1'b1;
         host_issued_q <= 1'b0;
         host_q        <= lg_req_i;
@@ -466,12 +472,12 @@ module bmb_result_table
       lg_rsp_o.data  = (s3_kind == KindData) ? data_word(s3_payload_q, 2'd0) : kind_word(s3_kind);
     end else if (host_snap_read) begin
       lg_rsp_valid_o = 1'b1;
-      if (!snap_valid_q || (snap_pixel_q != host_q.pixel)) begin
+      if (!snap_valid_q || (snap_pixel_q != lg_req_i.pixel)) begin
         lg_rsp_o.data = LgWordNoSnapshot;
       end else if (snap_kind_q != KindData) begin
         lg_rsp_o.data = kind_word(snap_kind_q);
       end else begin
-        lg_rsp_o.data = data_word(snap_payload_q, host_q.word);
+        lg_rsp_o.data = data_word(snap_payload_q, lg_req_i.word);
       end
     end else if (host_issued_q && (host_q.op != LgRead)) begin
       lg_rsp_valid_o = 1'b1;
@@ -542,14 +548,15 @@ module bmb_result_table
       lg_req_i
   ));
   a_rsp_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lg_rsp_valid_o |-> host_busy_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lg_rsp_valid_o |-> host_busy_q || host_snap_read);
   a_read_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(read_wait_q) < ReadBound);
 
   // Snapshot rule: a word-1 to 3 answer carries data only from the snapshot of its pixel
   a_snapshot_pixel :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      host_snap_read && !lg_rsp_o.data[31] |-> snap_valid_q && snap_pixel_q == host_q.pixel);
+      host_snap_read && !lg_rsp_o.data[31] |-> snap_valid_q && snap_pixel_q == lg_req_i.pixel);
   a_stale_never_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_q && s3_stale_q |-> lg_rsp_o.data == LgWordStale);
@@ -557,7 +564,8 @@ module bmb_result_table
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_q && !s3_live_q |-> lg_rsp_o.data == LgWordEmpty);
   a_stage_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q |-> !host_snap_read);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_q || host_issued_q |-> !host_snap_read);
 `endif
 
 endmodule

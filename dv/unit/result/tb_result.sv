@@ -194,9 +194,30 @@ module tb_result
     lg_req.pixel = 7'(pixel);
     lg_req.word = 2'(word);
     lg_req.record = rec;
-    while (!lg_req_ready) @(negedge clk);
+    // The handshake is at the next rising edge, and words 1 to 3 answer in its cycle. The short
+    // delay lets the answer settle after the request changed.
+    #0.1;
+    while (!lg_req_ready) begin
+      @(negedge clk);
+      #0.1;
+    end
+    if (lg_rsp_valid) begin
+      data   = lg_rsp.data;
+      waited = cycle - start;
+      @(negedge clk);
+      lg_req_valid = 1'b0;
+      if (op != LgRead || word == 0) begin
+        $display("ERROR %s of word %0d answered in the request cycle", op.name(), word);
+        errors++;
+      end
+      return;
+    end
     @(negedge clk);
     lg_req_valid = 1'b0;
+    if (op == LgRead && word != 0) begin
+      $display("ERROR word %0d not answered in the request cycle", word);
+      errors++;
+    end
     while (!lg_rsp_valid) @(negedge clk);
     data   = lg_rsp.data;
     waited = cycle - start;
