@@ -351,8 +351,8 @@ Wrap sweep
 ----------
 
 The sequencer pulses ``ts_sweep_i`` each time the timestamp crosses a multiple of 32,768
-ticks. The sweep takes ``timestamp_i`` of that cycle as its sweep time and counts in
-``SWEEPS``. In the next cycle it marks, at once, every record waiting in the input stage, the
+ticks, in the first cycle of the new timestamp. The sweep takes ``timestamp_i`` of that
+cycle, the multiple of 32,768 just reached, as its sweep time and counts in ``SWEEPS``. In the next cycle it marks, at once, every record waiting in the input stage, the
 record queue, the commit point and the update queue whose age at the sweep time,
 ``(sweep time - record timestamp) mod 2^16``, is 16,384 ticks or more. A marked record keeps
 its mark. At the commit point it is dropped into ``RING_DROP_AGE``, also when the mark is set
