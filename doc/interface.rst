@@ -303,10 +303,10 @@ Records are written into a host ring of ``2^RING_SIZE`` slots of 16 bytes at
 ``RING_BASE``, which must be aligned to the ring's size in bytes. Record slots are filled
 in order. ``RING_WPTR`` counts records whose every beat has an OKAY response, and the host
 advances ``RING_RPTR`` as it consumes them. Both are 21-bit counters that wrap at 2^21, and
-slot ``p mod 2^RING_SIZE`` holds record ``p``. A burst holds the records of one aligned
-group of 16 slots and is issued when the group is complete, when the last pixel's record of
-a frame has been placed, or when a placed record has waited 4,096 cycles. So a burst never
-crosses a 4 KB boundary or the ring's end. Up to four bursts are outstanding. Details,
+slot ``p mod 2^RING_SIZE`` holds record ``p``. A burst holds the records committed into one
+aligned group of 16 slots, and its AW transfer is offered at most 32 cycles after its first
+record was committed (see `Record age`_). So a burst never crosses a 4 KB boundary or the
+ring's end. Up to four bursts are outstanding. Details,
 including the full ring and error responses, are in :doc:`result_store`.
 
 Interrupts
@@ -865,7 +865,10 @@ An error word has bit 31 set, which no data word has:
      - 0x8000_0004
      - a read of word 1 to 3 when the snapshot is not valid or belongs to another pixel
 
-The checks are made in the order of the table, and the first that holds decides. An entry
+The checks are made in the order of the table, and the first that holds decides, except
+that an entry with an uncorrectable or address error reads CORRUPT even when its garbled
+timestamp would make it look too old, because its age cannot be known. An entry marked stale
+by the sweep reads STALE in every case. An entry
 that reads EMPTY, STALE or CORRUPT on word 0 returns the same error word on words 1 to 3 of
 the same pixel. Reset clears the snapshot's valid bit, so after reset words 1 to 3 of every
 pixel read NO-SNAPSHOT. A read of word 0 of another pixel replaces the snapshot. A read of
