@@ -299,7 +299,9 @@ pulse in the cycle in which an estimated record is loaded gives up the pixel aft
 pulse while idle, after a deadline, in an aborted frame or when every record has been
 loaded is ignored. Note that a pixel that waits only because the result store is slow to
 accept is given up as well, because records that leave count as progress and nothing
-else does.
+else does. The longest busy stretch without progress in ``make test-fine`` was 550 cycles
+(``fine-random-default``), so a ``WATCHDOG`` limit below that gives up pixels that would have
+been estimated.
 
 Stale marks
 ~~~~~~~~~~~
