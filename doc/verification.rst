@@ -289,6 +289,20 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
      - at least one context entry and one record of the estimator's own with cause
        watchdog, every other record against the model, one record per pixel and frame
        (:doc:`interface`, Aborted frames and watchdogs)
+   * - ``test-top-abort_close``
+     - Three frames aborted by backward jumps at coarse shot 2, 3,000 cycles apart, while
+       the estimation of the frame before them still runs, then one ordinary frame
+     - one record with cause sequence per pixel of each aborted frame, records in the
+       ring in the order in which their frames ended or were aborted, the abort queue
+       holding at least two frames at once (:doc:`sequencer`, Records of an aborted frame)
+   * - ``test-top-sweep``
+     - ``TS_PRESCALE`` 3 and frames of 80 shots, so wrap sweeps come every 131,072 cycles
+       and frames live through them at different ages. The sweeps are taken from the
+       timestamp, and the testbench marks a frame when a sweep since its start found it
+       16,384 ticks old or more
+     - ``ts_sweep_o`` exactly when the timestamp reaches a multiple of 32,768, and
+       ``stale`` of every record leaving the estimator equal to the testbench's mark, with
+       both marked and unmarked records in the run (:doc:`interface`, Record age)
    * - ``test-top-ecc``
      - A single-bit flip in a coarse word during accumulation, and a double-bit flip in a
        word of pixel 100 while the peak search of the next frame runs, both through the
@@ -371,6 +385,13 @@ Seed 1, every assertion on.
        the model. The peak search gave up 2 pixels before their last word was taken and 2
        after it
      - at least one of each
+   * - ``test-top-abort_close``
+     - 3 aborted frames with 128 records with cause sequence each, up to 3 waiting in the
+       abort queue at once, 768 records in order
+     - 128 per aborted frame, at least 2 waiting
+   * - ``test-top-sweep``
+     - 3 sweeps, 128 records marked stale and 512 not, no wrong mark or pulse
+     - no wrong mark or pulse
    * - ``test-top-reset_fine_lost_marker``
      - ``COARSE_SHOTS`` 400 without PSLVERR, ``REJ_PHASE`` 2, ``ACCEPTED`` 0, 256 records
        after reset, ``SHOTS_LOST`` and ``DEGRADED_FRAMES`` 0
@@ -468,7 +489,10 @@ These parts of the plan are not in the top-level tests yet: the ECC injection ca
 (one fault of each kind per pixel and frame), stuck address bits, the ``INJECT`` registers
 and the maintenance port, the self-test, lost markers across a frame boundary and the
 re-grid rule (modelled by the tracker, not driven), the ``WATCHDOGS`` counter (the
-register unit does not show it yet), the wrap sweep and the last-good table with its freshness check, ring re-enable with bursts outstanding, and the
+register unit does not show it yet), the wrap sweep of the result store and of the
+last-good table, a stale mark on an aborted frame waiting in the abort queue (the marks on
+running and ended frames are checked by ``test-top-sweep``), the last-good table with its
+freshness check, ring re-enable with bursts outstanding, and the
 10,000-pixel accuracy run, which belongs to the fine estimator's testbench. The frame
 timestamp is checked for consistency within a frame, not against the prescaler. The testbench does not judge the exact cycle at
 which the marker timeout ends the phase, only that events are rejected from 16 cycles after

@@ -226,6 +226,148 @@
     check_record_count();
   endtask
 
+  // Wrap sweep marks on frame timestamps (Interface specification, Record age). With
+  // TS_PRESCALE 3 a tick is four cycles, so a frame of 80 shots lives about 32,000 ticks from
+  // its first marker to its last record, and a sweep every 131,072 cycles finds some frames
+  // old, some young and some in the middle of their estimation. A record must carry the
+  // stale mark exactly when a sweep since its frame started found the frame 16,384 ticks old
+  // or more. The sweeps are taken from the timestamp itself, and the pulse is checked
+  // against them.
+  longint unsigned sweep_cycles[$];
+  bit [TsBits-1:0] sweep_values[$];
+  longint unsigned frame_start_cycle[int];
+  int unsigned stale_records;
+  int unsigned fresh_records;
+  int unsigned stale_wrong;
+  int unsigned sweep_wrong;
+
+  task automatic watch_sweeps();
+    bit [TsBits-1:0] previous = u_dut.u_seq.timestamp_o;
+    int unsigned started = sb.frames.started;
+    forever begin
+      bit [TsBits-1:0] now;
+      bit sweep;
+      @(negedge clk);
+      now = u_dut.u_seq.timestamp_o;
+      sweep = (now != previous) && (now[14:0] == 0);
+      previous = now;
+      if (sweep != u_dut.u_seq.ts_sweep_o) sweep_wrong++;
+      if (sweep) begin
+        sweep_cycles.push_back(cycle);
+        sweep_values.push_back(now);
+      end
+      if (sb.frames.started != started) begin
+        started = sb.frames.started;
+        frame_start_cycle[sb.frames.frame] = cycle;
+      end
+      if (u_dut.u_fine.res_valid_o && u_dut.u_fine.res_ready_i) begin
+        res_t word = u_dut.u_fine.res_o;
+        int frame = word.body.frame;
+        bit expected = 1'b0;
+        // Sweeps in the first cycles of a frame may precede the sequencer's own start, and
+        // none of them can find the frame old
+        foreach (sweep_cycles[index])
+          if (frame_start_cycle.exists(frame) && sweep_cycles[index] > frame_start_cycle[frame] + 64 &&
+              TsBits'(sweep_values[index] - word.body.timestamp) >= TsBits'(StaleTicks))
+            expected = 1'b1;
+        if (word.stale != expected) begin
+          stale_wrong++;
+          if (stale_wrong <= 5)
+            $display("record frame %0d pixel %0d stale %0d, expected %0d at cycle %0d", frame,
+                     word.body.pixel, word.stale, expected, cycle);
+        end
+        if (word.stale) stale_records++;
+        else fresh_records++;
+      end
+    end
+  endtask
+
+  task automatic test_sweep();
+    reset_block();
+    wait_cleared();
+    setup_block(40, 16, 24);
+    reg_write("TS_PRESCALE", 3);
+    scene_targets(1.0, 0.6);
+    fork
+      watch_sweeps();
+    join_none
+    start_frames();
+    run_frames(4);
+    stop_frames();
+    drain_block();
+    final_checks(1'b1);
+    $display("FIGURE sweep %0d sweeps, records stale %0d fresh %0d, wrong marks %0d, wrong pulses %0d",
+             sweep_cycles.size(), stale_records, fresh_records, stale_wrong, sweep_wrong);
+    if (sweep_wrong != 0) fail("ts_sweep_o differs from the timestamp crossing a multiple of 32,768");
+    if (stale_wrong != 0) fail($sformatf("%0d records with the wrong stale mark", stale_wrong));
+    if (sweep_cycles.size() < 2 || stale_records == 0 || fresh_records == 0)
+      fail("the run did not produce both stale and fresh records");
+    check_record_count();
+  endtask
+
+  // Three frames aborted in their coarse phase one after the other while the estimation of
+  // the frame before them still runs, so their sequence records queue up behind it
+  // (Interface specification, Aborted frames and watchdogs; Frame sequencer, Records of an
+  // aborted frame). The pause after each abort covers the clear of half 0.
+  int unsigned abort_queue_peak;
+
+  task automatic watch_abort_queue();
+    forever begin
+      @(negedge clk);
+      if (u_dut.u_seq.u_aborts.count_q > abort_queue_peak)
+        abort_queue_peak = u_dut.u_seq.u_aborts.count_q;
+    end
+  endtask
+
+  task automatic test_abort_close();
+    int last_frame = -1;
+    sb.allow_partial_scan = 1'b1;
+    reset_block();
+    wait_cleared();
+    setup_block(64, 16, 24);
+    scene_targets(1.0, 0.6);
+    fork
+      watch_abort_queue();
+    join_none
+    start_frames();
+    run_frames(1);
+    repeat (3) begin
+      int unsigned aborts = sb.frames.aborts;
+      while (!(sb.frames.running && sb.frames.phase == PhaseCoarse)) cycles(16);
+      wait_shots(2);
+      markers.jump_delta = 0;
+      markers.jump_pending = 1'b1;
+      while (sb.frames.aborts == aborts) @(posedge clk);
+      $display("abort of frame %0d at cycle %0d", sb.frames.aborted_frames[$], cycle);
+      drive_markers = 1'b0;
+      cycles(3000);
+      drive_markers = 1'b1;
+    end
+    run_frames(1);
+    stop_frames();
+    drain_block();
+    final_checks(1'b1);
+    $display("FIGURE abort_close %0d aborted frames, abort queue held up to %0d",
+             sb.frames.aborted_frames.size(), abort_queue_peak);
+    foreach (sb.frames.aborted_frames[index]) begin
+      int frame = sb.frames.aborted_frames[index];
+      longint records = sb.sequence_records.exists(frame) ? sb.sequence_records[frame] : 0;
+      if (records != Cfg.Pixels)
+        fail($sformatf("aborted frame %0d: %0d records with cause sequence, expected %0d", frame,
+                       records, Cfg.Pixels));
+    end
+    // Records leave in the order in which their frames ended or were aborted
+    for (int beat = 0; beat < sb.ring_records; beat++) begin
+      record_t full = axi.memory[32'h8000_0000 + AxiAddrBits'(beat * 16)];
+      if (int'(full.body.frame) < last_frame)
+        fail($sformatf("ring record %0d of frame %0d after a record of frame %0d", beat,
+                       full.body.frame, last_frame));
+      last_frame = full.body.frame;
+    end
+    if (abort_queue_peak < 2) fail("the aborted frames never waited together");
+    check_record_count();
+  endtask
+
   // Bit flips in the histogram macros through their model hooks: a single-bit error during
   // accumulation and a double-bit error in the middle of the peak search
   task automatic flip_word_bits(int unsigned half, int unsigned pixel, int unsigned word,
@@ -866,6 +1008,8 @@
       "ring": test_ring();
       "abort": test_abort();
       "watchdog": test_watchdog();
+      "sweep": test_sweep();
+      "abort_close": test_abort_close();
       "ecc": test_ecc();
       "two_bin": test_two_bin();
       "irq_clear": test_irq_clear();
