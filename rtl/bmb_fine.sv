@@ -330,13 +330,14 @@ module bmb_fine
   logic                        out_free;
   logic                        load_engine;
   logic                        load_deadline;
+  logic                        load_flush;
   logic      [SpacingBits-1:0] spacing_q;
   rec_body_t                   record;
 
   assign out_free = !res_valid_q || res_ready_i;
   assign load_engine = active_q && !dead_q && !deadline && !wd_q && eng_done && out_free;
-  assign load_deadline = active_q && dead_q && (eng_pixel_q < PixelCountBits'(Pixels)) && out_free
-                       && ((flush_cause_q != CauseSequence) || (spacing_q == '0));
+  assign load_deadline = active_q && dead_q && (eng_pixel_q < PixelCountBits'(Pixels)) && out_free;
+  assign load_flush = load_deadline && ((flush_cause_q != CauseSequence) || (spacing_q == '0));
   assign eng_ack = load_engine;
 
   // A word of the given-up pixel still being staged would mark its buffer full a cycle later,
@@ -426,14 +427,14 @@ module bmb_fine
         end
       end
 
-      if (load_deadline) begin
+      if (load_flush) begin
         spacing_q <= SpacingBits'(SequenceSpacing - 1);
       end else if (spacing_q != '0) begin
         spacing_q <= spacing_q - 1'b1;
       end
 
       // Records
-      if (load_engine || load_deadline || load_watchdog) begin
+      if (load_engine || load_flush || load_watchdog) begin
         res_valid_q <= 1'b1;
         res_q       <= record;
         last_q      <= (eng_pixel_q == PixelCountBits'(Pixels - 1));
@@ -441,14 +442,16 @@ module bmb_fine
       end else if (res_ready_i) begin
         res_valid_q <= 1'b0;
       end
-      if (load_engine || load_watchdog) begin
+      if (load_engine) begin
         buf_full_q[eng_buf_q] <= 1'b0;
         eng_buf_q             <= !eng_buf_q;
       end
 
       // Watchdog
       if (load_watchdog) begin
-        wd_q <= wd_hit && (eng_pixel_q != PixelCountBits'(Pixels - 1));
+        buf_full_q[eng_buf_q] <= 1'b0;
+        eng_buf_q             <= !eng_buf_q;
+        wd_q                  <= wd_hit && (eng_pixel_q != PixelCountBits'(Pixels - 1));
       end else if (wd_hit) begin
         wd_q <= 1'b1;
       end else if (eng_pixel_q == PixelCountBits'(Pixels)) begin
