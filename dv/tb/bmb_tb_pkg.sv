@@ -11,6 +11,8 @@ package bmb_tb_pkg;
   `include "bmb_tb_bus.svh"
   `include "bmb_tb_sb.svh"
   `include "bmb_tb_regmap.svh"
+  `include "bmb_tb_table.svh"
+  `include "bmb_tb_age_check.svh"
 
   // Cover counts gathered by the channel monitor
   class bmb_tb_cover;
@@ -27,4 +29,6 @@ package bmb_tb_pkg;
   // Handles the bound monitor reports into
   bmb_tb_sb    env_sb;
   bmb_tb_cover env_cover;
+  bmb_tb_table env_table;
+  bmb_tb_age_check env_age;
 endpackage

@@ -75,6 +75,22 @@ module bmb_tb_top;
     .res_ready (res_ready)
   );
 
+  bind bmb_tcspc bmb_tb_table_mon u_tb_table_mon (
+    .clk_i    (clk_i),
+    .rst_n    (rst_n),
+    .res_valid(res_valid),
+    .res      (res),
+    .res_ready(res_ready),
+    .awvalid  (m_axi_awvalid_o),
+    .awready  (m_axi_awready_i),
+    .awlen    (m_axi_awlen_o),
+    .wvalid   (m_axi_wvalid_o),
+    .wready   (m_axi_wready_i),
+    .wdata    (m_axi_wdata_o)
+  );
+
+  bind fakeram7_128x64 bmb_tb_ram_hook u_tb_ram_hook ();
+
   // Environment
   bmb_tb_spad    spad;
   bmb_tb_marker  markers;
@@ -230,6 +246,7 @@ module bmb_tb_top;
 
   `include "bmb_top_tests.svh"
   `include "bmb_top_directed.svh"
+  `include "bmb_top_table.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";

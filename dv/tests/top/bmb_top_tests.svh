@@ -815,6 +815,11 @@
       "marker_timeout": test_marker_timeout();
       "clip_fine": test_clip_fine();
       "reset_fine_lost_marker": test_reset_fine_lost_marker();
+      "table_inject": test_table_inject();
+      "sweep_stale": test_sweep_stale();
+      "age_long": test_age_long();
+      "snapshot": test_snapshot();
+      "selftest_table": test_selftest_table();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
