@@ -43,6 +43,16 @@ checks of the outputs in reset (no AXI valid or BREADY, no PREADY, ``irq_o`` low
      - Monitor bound into ``bmb_tcspc`` on the unit channels (scan, clip, ctx, res)
    * - ``dv/tb/bmb_tb_util.svh``, ``bmb_tb_regs.svh``
      - Register access, frame setup, the end-of-test checks
+   * - ``dv/tb/bmb_tb_table.svh``, ``bmb_tb_age_check.svh``
+     - Model of the timestamp, the last-good table, its readout words, snapshot and sweep,
+       and the checker of the third invariant on every W beat and every table read
+   * - ``dv/tb/bmb_tb_table_mon.sv``
+     - Monitor bound into ``bmb_tcspc`` that feeds the table model and the age check
+   * - ``dv/tb/bmb_tb_ram_hook.sv``
+     - Hook bound into every ``fakeram7_128x64`` model, so a test can flip, peek, poke and
+       stick address bits of the table's macros without naming their hierarchy
+   * - ``dv/tests/top/bmb_top_table.svh``
+     - The tests of the last-good table, the sweep, the record age and the self-test
    * - ``dv/tests/top/bmb_top_tests.svh``, ``bmb_top_directed.svh``
      - The tests, picked at run time with ``+TEST=<name>``
    * - ``dv/tb/bmb_top_model_check.py``
@@ -197,6 +207,23 @@ Ring
    At the end ``RING_WPTR`` must equal those records up to the first error response, and
    ``RING_SENT`` all OKAY records.
 
+Record age and the last-good table
+   The testbench keeps its own timestamp, which advances every ``TS_PRESCALE + 1`` cycles
+   from reset, and its own list of sweeps (every crossing of a multiple of 32,768 ticks).
+   The block's prescaler phase is not specified to the cycle, so every check allows two
+   ticks plus four cycles. Every record's TIMESTAMP must be the model's timestamp at its
+   frame's first marker. For every W beat the check code must be right, the frame must have
+   started, the record must not belong to a frame the sweep marked, and its age at the
+   earliest cycle it can have been committed (32 cycles before its burst's AWVALID, and not
+   before the estimator put it out) must be within ``MAX_AGE`` of its pixel. The same age
+   check applies to every entry read out of the table as data. The table model keeps, per
+   pixel, every good record the estimator produced that was not marked, and accepts a read
+   that matches the newest one surely written before the read, or any later one that may
+   have been written (a record is surely written 340 cycles after its burst's AW offer, the
+   300-cycle sweep included). It applies EMPTY, STALE (age above ``MAX_AGE`` or a sweep
+   mark), CORRUPT (a fault the test put in) in that order, and follows the snapshot from
+   each word-0 read.
+
 Tests
 -----
 
@@ -304,6 +331,47 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        (the coarse phase gets the same stream, so the window is placed there)
      - more than 2^20 clipped increments, accepted events equal counts plus ``LOSS``
        exactly, no drop
+   * - ``test-top-table_inject``
+     - One frame and its tail fill the table. Through the hooks of the table's
+       ``fakeram7_128x64`` models: every bit of the stored word of four pixels flipped alone
+       in each macro column, every pair of bits of one word in each column, and each of the
+       seven row address bits stuck at 0 and at 1 in each column with every pixel read.
+       A bit whose single flip is reported in ``TABLE_CORRECTED`` is taken as stored, and at
+       least 121 must be.
+     - single-bit faults read the exact record, pairs of stored bits and moved rows read
+       CORRUPT, no wrong record reads as good, ``TABLE_CORRECTED`` and
+       ``TABLE_UNCORRECTABLE`` count every such read (:doc:`design_review` R6)
+   * - ``test-top-sweep_stale``
+     - One frame fills the table, then ``TS_PRESCALE`` 0 with the block idle for five
+       sweeps. Pixel 37 is read every 300 to 1,500 cycles, one of its stored bits flipped
+       before the first sweep and two more once it reads STALE. The self-test runs every
+       fifth read and writes entries 0 and 1 against the sweep. Then ``TS_PRESCALE`` 15 with
+       frames running through one more sweep, pixel 37 kept from refreshing by a double-bit
+       histogram error in every gap and pixel 0 refreshed every frame.
+     - pixel 37 reads STALE at every read after its first STALE, pixel 0 never reads STALE
+       once refreshed, ``SWEEPS`` equals the model (:doc:`design_review` R2, R11)
+   * - ``test-top-age_long``
+     - Frames of 64, 16 and 64 shots, ``MAX_AGE`` of pixel p from 9,000 + 40p, three frames
+       at ``TS_PRESCALE`` 15 (a frame is about 10,100 ticks, so about a third of the records
+       is over age) and three at 3 (40,500 ticks, so the sweep marks every frame), a random
+       entry read every 1,000 to 2,000 cycles
+     - the age check on every W beat and every table read, records produced equal
+       ``RING_SENT`` plus ``RING_DROP_FULL``, ``RING_DROP_FIFO`` and ``RING_DROP_AGE``, every
+       marked or surely over-age record in ``RING_DROP_AGE``, ``SWEEP_MARKED`` at least the
+       entries the model marks (:doc:`design_review` R3)
+   * - ``test-top-snapshot``
+     - Each of the four LG words and each ``ERRLOG`` register read in the first cycle after
+       a reset, the error log snapshot taken and dropped, every LG word after reset, then
+       three pairs A and B during frames: word 1 of A, word 0 of A and of B three pixels
+       before B's next record, words 1 to 3 of A and of B once B's new record is written
+     - EMPTY and NO-SNAPSHOT after reset, words 1 to 3 of A NO-SNAPSHOT, of B the entry as
+       of its word-0 read (:doc:`design_review` R5)
+   * - ``test-top-selftest_table``
+     - ``SELFTEST_CTRL.GO`` while enabled, during a frame and during its tail, then while
+       idle and disabled, with a write of ``CTRL.ENABLE`` straight after
+     - PSLVERR on the three refused starts and on the enable, ``SELFTEST_STATUS`` DONE with
+       every pass bit, the SELF_TEST event and vector, entries 0 and 1 EMPTY and every other
+       entry as the model holds it (:doc:`interface`, Self-test)
 
 Results
 ~~~~~~~

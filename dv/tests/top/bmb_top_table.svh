@@ -304,6 +304,8 @@
   task automatic test_sweep_stale();
     localparam int unsigned Frozen = 37;
     localparam int unsigned Fresh = 0;
+    localparam int unsigned Other = 64;
+    int unsigned selftests = 0;
     int unsigned sweeps_start;
     int unsigned frozen_reads = 0;
     int unsigned frozen_stale = 0;
@@ -312,6 +314,7 @@
     bit frozen_marked = 1'b0;
     bit fresh_refreshed = 1'b0;
     int unsigned fresh_versions;
+    int unsigned frozen_versions;
     string macros[$];
     bit [31:0] word0;
     bit [31:0] sweeps;
@@ -347,11 +350,25 @@
         ram_flip(macros[1], Frozen, 20);
         env_table.set_corrupt(Frozen, 1'b1, longint'(cycle));
       end
-      lg_probe(Fresh, word0);
+      lg_probe(Other, word0);
+      // The self-test writes entries 0 and 1, which competes with the sweep for the port
+      if (frozen_reads % 5 == 0) begin
+        bit [31:0] status;
+        bit slverr;
+        apb.rd(AddrSelftestStatus, status);
+        if (!status[0]) begin
+          apb.write(AddrSelftestCtrl, 32'h1, slverr);
+          if (slverr) fail("SELFTEST_CTRL.GO refused while idle and disabled");
+          else selftests++;
+          env_table.empty_entry(0);
+          env_table.empty_entry(1);
+        end
+      end
     end
-    $display("FIGURE sweep_stale prescaler 0: %0d sweeps, ticks %0d, frozen entry read %0d times, STALE %0d",
+    selftest_wait();
+    $display("FIGURE sweep_stale prescaler 0: %0d sweeps, ticks %0d, frozen entry read %0d times, STALE %0d, self-tests run %0d",
              env_table.ts.sweep_cycle.size() - sweeps_start, env_table.ts.ticks, frozen_reads,
-             frozen_stale);
+             frozen_stale, selftests);
     if (!frozen_marked) fail($sformatf("LG[%0d] never read STALE through five sweeps", Frozen));
 
     // Frames with the table updated every frame at a prescaler of 15 (a sweep every 524,288
@@ -359,8 +376,7 @@
     reg_write("TS_PRESCALE", 15);
     sweeps_start = env_table.ts.sweep_cycle.size();
     fresh_versions = env_table.versions[Fresh].size();
-    setup_block(64, 16, 24);
-    scene_targets(1.0, 0.6);
+    frozen_versions = env_table.versions[Frozen].size();
     start_frames();
     fork
       begin
@@ -400,6 +416,8 @@
              env_table.ts.sweep_cycle.size() - sweeps_start, fresh_reads, fresh_stale);
     if (fresh_stale != 0) fail($sformatf("LG[%0d], refreshed every frame, read STALE %0d times", Fresh, fresh_stale));
     if (fresh_reads == 0) fail($sformatf("LG[%0d] was never refreshed", Fresh));
+    if (env_table.versions[Frozen].size() != frozen_versions)
+      fail($sformatf("pixel %0d got a good record, so its entry was not left unrefreshed", Frozen));
     table_counter(AddrSweeps, sweeps);
     table_counter(AddrSweepMarked, marked);
     $display("FIGURE sweep_stale SWEEPS %0d (model %0d) SWEEP_MARKED %0d (entries surely marked %0d) frozen reads %0d STALE %0d",
@@ -667,7 +685,11 @@
       apb.wr(reg_addr("CTRL", 0), 0);
     end
     do begin
-      apb.rd(AddrSelftestStatus, value);
+      apb.read(AddrSelftestStatus, value, slverr);
+      if (slverr) begin
+        fail("PSLVERR on a read of SELFTEST_STATUS");
+        break;
+      end
       if (value[0]) saw_busy = 1'b1;
       polls++;
       cycles(32);
@@ -692,6 +714,17 @@
     apb.wr(reg_addr("CTRL", 0), 0);
     final_checks(1'b1);
     table_finish();
+  endtask
+
+  task automatic selftest_wait();
+    bit [31:0] status;
+    bit slverr;
+    for (int unsigned polls = 0; polls < 5000; polls++) begin
+      apb.read(AddrSelftestStatus, status, slverr);
+      if (slverr || !status[0]) return;
+      cycles(32);
+    end
+    fail("SELFTEST_STATUS.BUSY stays set");
   endtask
 
   task automatic table_finish();
