@@ -219,8 +219,9 @@ Record age and the last-good table
    check applies to every entry read out of the table as data. The table model keeps, per
    pixel, every good record the estimator produced that was not marked, and accepts a read
    that matches the newest one surely written before the read, or any later one that may
-   have been written (a record is surely written 340 cycles after its burst's AW offer, the
-   300-cycle sweep included). It applies EMPTY, STALE (age above ``MAX_AGE`` or a sweep
+   have been written. The specification does not say whether the table takes a record at
+   commit, at its W beat or at its response, so a record counts as surely written 400
+   cycles after its W beat (the response and the 300-cycle sweep included). It applies EMPTY, STALE (age above ``MAX_AGE`` or a sweep
    mark), CORRUPT (a fault the test put in) in that order, and follows the snapshot from
    each word-0 read.
 

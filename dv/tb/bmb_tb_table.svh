@@ -132,8 +132,9 @@ class bmb_tb_table;
   longint snap_setup;
   longint snap_done;
 
-  // Time the table update may lag the record's AW offer: the sweep has the port first
-  int unsigned update_slack = 340;
+  // Cycles the table update may lag the record's W beat: the burst's response and the
+  // 300-cycle sweep, which has the port first
+  int unsigned update_slack = 400;
   int unsigned sweep_cycles = 300;
 
   longint reads;
@@ -230,15 +231,16 @@ class bmb_tb_table;
     end
   endfunction
 
-  // A record reached memory; its update is done by the AW offer plus the port wait
-  function void record_sent(record_t full, longint offer_cycle);
+  // A record went out on W. Whether the table takes it at commit, at W or at its response
+  // is not specified, so the update counts as done only update_slack cycles after the beat.
+  function void record_sent(record_t full, longint beat_cycle);
     int id = key(full.body.frame, full.body.pixel);
     if (produced_sent.exists(id)) produced_sent[id] = 1'b1;
     foreach (versions[full.body.pixel][index]) begin
       bmb_tb_lg_version version = versions[full.body.pixel][index];
       if (version.record == full && !version.sent) begin
         version.sent = 1'b1;
-        version.latest = offer_cycle + update_slack;
+        version.latest = beat_cycle + update_slack;
       end
     end
   endfunction

@@ -152,6 +152,11 @@
   task automatic fault_read(int pixel, bit expect_corrupt, output bit [31:0] word0);
     tb_lg_words_t words;
     tb_lg_words_t exact;
+    if (env_table.versions[pixel].size() == 0) begin
+      fail($sformatf("pixel %0d has no good record in the table to put a fault into", pixel));
+      word0 = '0;
+      return;
+    end
     env_table.set_corrupt(pixel, expect_corrupt, longint'(cycle));
     lg_read_entry(pixel, words);
     word0 = words[0];
@@ -645,6 +650,9 @@
     bit slverr;
     bit saw_busy = 1'b0;
     int unsigned polls = 0;
+    bit [31:0] ecc_corrected[2];
+    bit [31:0] ecc_uncorrectable[2];
+    bit [31:0] table_uncorrectable[2];
     table_env();
     reset_block();
     wait_cleared();
@@ -672,7 +680,10 @@
     clear_status(32'hFFFF);
     drain_vectors();
 
-    // The self-test itself
+    // The self-test itself; its faults are counted as any others
+    reg_read("ECC_CORRECTED", ecc_corrected[0]);
+    reg_read("ECC_UNCORRECTABLE", ecc_uncorrectable[0]);
+    table_counter(AddrTableUncorrectable, table_uncorrectable[0]);
     apb.write(AddrSelftestCtrl, 32'h1, slverr);
     if (slverr) fail("SELFTEST_CTRL.GO refused while idle and disabled");
     apb.write(reg_addr("CTRL", 0), CtrlEnable, slverr);
@@ -701,9 +712,20 @@
       fail($sformatf("SELFTEST_STATUS 0x%08h, expected DONE and every pass bit (0x%08h)", value,
                      SelftestDone | SelftestPassAll));
     if (!status[0] || status[5]) fail($sformatf("STATUS 0x%08h after the self-test", status));
+    reg_read("ECC_CORRECTED", ecc_corrected[1]);
+    reg_read("ECC_UNCORRECTABLE", ecc_uncorrectable[1]);
+    table_counter(AddrTableUncorrectable, table_uncorrectable[1]);
+    $display("FIGURE selftest_table counts: ECC_CORRECTED +%0d ECC_UNCORRECTABLE +%0d TABLE_UNCORRECTABLE +%0d",
+             ecc_corrected[1] - ecc_corrected[0], ecc_uncorrectable[1] - ecc_uncorrectable[0],
+             table_uncorrectable[1] - table_uncorrectable[0]);
+    if (ecc_corrected[1] - ecc_corrected[0] != 1 || ecc_uncorrectable[1] - ecc_uncorrectable[0] != 2 ||
+        table_uncorrectable[1] - table_uncorrectable[0] != 1)
+      fail("the self-test's faults are not counted as one corrected, two uncorrectable and one table error");
     reg_read("EVENT_STATUS", value);
-    if (!value[SrcSelfTest]) fail($sformatf("EVENT_STATUS 0x%04h lacks SELF_TEST", value[15:0]));
-    expect_vectors('{SrcSelfTest});
+    if ((value[15:0] & 16'hE200) != 16'hE200)
+      fail($sformatf("EVENT_STATUS 0x%04h lacks SELF_TEST, TABLE_ERROR, ECC_CORRECTED or ECC_UNCORRECTABLE",
+                     value[15:0]));
+    expect_vectors('{SrcSelfTest, SrcTableError, SrcEccCorrected, SrcEccUncorrectable});
 
     // Entries 0 and 1 EMPTY, the others as before
     env_table.empty_entry(0);
