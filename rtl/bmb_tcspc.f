@@ -22,9 +22,23 @@ bmb_peak.sv
 bmb_fine_mul.sv
 bmb_fine_engine.sv
 bmb_fine.sv
+bmb_seq_timestamp.sv
+bmb_seq_tracker.sv
+bmb_seq_bounds.sv
+bmb_seq_stats.sv
+bmb_seq_halves.sv
+bmb_seq_abort_queue.sv
 bmb_seq.sv
+bmb_result_queue.sv
+bmb_result_sweep.sv
+bmb_result_table.sv
+bmb_result_ring.sv
 bmb_result.sv
 bmb_irq_queue.sv
+bmb_regs_config.sv
+bmb_regs_tables.sv
+bmb_regs_port.sv
 bmb_regs_maint.sv
+bmb_selftest.sv
 bmb_regs.sv
 bmb_tcspc.sv

@@ -246,6 +246,7 @@ module bmb_tb_top;
 
   `include "bmb_top_tests.svh"
   `include "bmb_top_directed.svh"
+  `include "bmb_top_registers_header.svh"
   `include "bmb_top_table.svh"
 
   initial begin
