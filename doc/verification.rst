@@ -219,11 +219,14 @@ Record age and the last-good table
    check applies to every entry read out of the table as data. The table model keeps, per
    pixel, every good record the estimator produced that was not marked, and accepts a read
    that matches the newest one surely written before the read, or any later one that may
-   have been written. The specification does not say whether the table takes a record at
-   commit, at its W beat or at its response, so a record counts as surely written 400
-   cycles after its W beat (the response and the 300-cycle sweep included). It applies EMPTY, STALE (age above ``MAX_AGE`` or a sweep
+   have been written. A good record goes to the table from the result store's input stage,
+   so it counts as surely written ``Cfg.Pixels + 40`` cycles after the estimator put it out
+   (the update queue and the sweep's hold of the port included), unless a sweep in that time
+   may have marked it. It applies EMPTY, STALE (age above ``MAX_AGE`` or a sweep
    mark), CORRUPT (a fault the test put in) in that order, and follows the snapshot from
-   each word-0 read.
+   each word-0 read. An uncorrectable entry over its age that the sweep has not marked may
+   read STALE or CORRUPT, because :doc:`interface` and :doc:`result_store` order these two
+   checks differently.
 
 Tests
 -----
@@ -353,11 +356,11 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        ``fakeram7_128x64`` models: every bit of the stored word of four pixels flipped alone
        in each macro column, every pair of bits of one word in each column, and each of the
        seven row address bits stuck at 0 and at 1 in each column with every pixel read.
-       A bit whose single flip is reported in ``TABLE_CORRECTED`` is taken as stored, and at
-       least 121 must be.
-     - single-bit faults read the exact record, pairs of stored bits and moved rows read
-       CORRUPT, no wrong record reads as good, ``TABLE_CORRECTED`` and
-       ``TABLE_UNCORRECTABLE`` count every such read (:doc:`design_review` R6)
+       Bits 47:0 of a column word are stored and covered by its code and bits 63:48 are
+       unused (:doc:`result_store`, Last-good table).
+     - single-bit faults read the exact record and count once in ``TABLE_CORRECTED`` when
+       the bit is stored, pairs of stored bits and moved rows read CORRUPT and count in
+       ``TABLE_UNCORRECTABLE``, no wrong record reads as good (:doc:`design_review` R6)
    * - ``test-top-sweep_stale``
      - One frame fills the table, then ``TS_PRESCALE`` 0 with the block idle for five
        sweeps. Pixel 37 is read every 300 to 1,500 cycles, one of its stored bits flipped

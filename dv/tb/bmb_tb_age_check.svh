@@ -82,7 +82,7 @@ class bmb_tb_age_check;
     margin = check_record("ring", full, tick);
     if (margin >= 0 && (worst_ring_age_margin < 0 || margin < worst_ring_age_margin))
       worst_ring_age_margin = margin;
-    table_model.record_sent(full, tb_cycle);
+    table_model.record_sent(full);
   endfunction
 
   // A whole LG entry read as data, judged at its word-0 read

@@ -94,9 +94,8 @@ endclass
 class bmb_tb_lg_version;
   bit [127:0] record;
   longint produced;
-  longint latest = -1;
+  longint latest;
   longint frame_tick;
-  bit sent;
 endclass
 
 class bmb_tb_table;
@@ -132,10 +131,10 @@ class bmb_tb_table;
   longint snap_setup;
   longint snap_done;
 
-  // Cycles the table update may lag the record's W beat: the burst's response and the
-  // 300-cycle sweep, which has the port first
-  int unsigned update_slack = 400;
-  int unsigned sweep_cycles = 300;
+  // A good record goes from the input stage through the four-record update queue to the
+  // table, behind the sweep, which holds the port for Cfg.Pixels + 3 cycles
+  int unsigned update_slack;
+  int unsigned sweep_cycles;
 
   longint reads;
   longint data_reads;
@@ -145,6 +144,8 @@ class bmb_tb_table;
 
   function new(bmb_cfg_t cfg);
     this.cfg = cfg;
+    update_slack = cfg.Pixels + 40;
+    sweep_cycles = cfg.Pixels + 8;
     ts = new;
     reset();
   endfunction
@@ -227,31 +228,30 @@ class bmb_tb_table;
       version.record = full;
       version.produced = cycle;
       version.frame_tick = tick;
+      version.latest = cycle + update_slack;
       versions[res.body.pixel].push_back(version);
     end
   endfunction
 
-  // A record went out on W. Whether the table takes it at commit, at W or at its response
-  // is not specified, so the update counts as done only update_slack cycles after the beat.
-  function void record_sent(record_t full, longint beat_cycle);
+  // A record went out on W
+  function void record_sent(record_t full);
     int id = key(full.body.frame, full.body.pixel);
     if (produced_sent.exists(id)) produced_sent[id] = 1'b1;
-    foreach (versions[full.body.pixel][index]) begin
-      bmb_tb_lg_version version = versions[full.body.pixel][index];
-      if (version.record == full && !version.sent) begin
-        version.sent = 1'b1;
-        version.latest = beat_cycle + update_slack;
-      end
-    end
   endfunction
 
-  // The block is idle and the ring quiet: every update has happened by now
-  function void settle(longint cycle);
-    foreach (versions[pixel]) begin
-      foreach (versions[pixel][index]) begin
-        if (versions[pixel][index].latest < 0) versions[pixel][index].latest = cycle;
-      end
+  // A sweep while the record waits for the table port may mark it in the update queue, and
+  // then it never enters the table
+  function bit may_be_dropped(bmb_tb_lg_version version);
+    foreach (ts.sweep_cycle[index]) begin
+      if (ts.sweep_cycle[index] + 2 >= version.produced && ts.sweep_cycle[index] <= version.latest &&
+          ts.sweep_tick[index] - version.frame_tick + ts.slack() >= TbStaleTicks)
+        return 1'b1;
     end
+    return 1'b0;
+  endfunction
+
+  function bit surely_written(bmb_tb_lg_version version, longint cycle);
+    return version.latest < cycle && !may_be_dropped(version);
   endfunction
 
   // The self-test empties entries 0 and 1
@@ -272,8 +272,7 @@ class bmb_tb_table;
     int base = -1;
     list.delete();
     foreach (versions[pixel][index]) begin
-      bmb_tb_lg_version version = versions[pixel][index];
-      if (version.sent && version.latest >= 0 && version.latest < setup) base = index;
+      if (surely_written(versions[pixel][index], setup)) base = index;
     end
     may_be_empty = (base < 0);
     foreach (versions[pixel][index]) begin
@@ -288,8 +287,8 @@ class bmb_tb_table;
     foreach (ts.sweep_cycle[index]) begin
       longint start = ts.sweep_cycle[index];
       longint age_low = ts.sweep_tick[index] - version.frame_tick - ts.slack();
-      longint age_high = ts.sweep_tick[index] + ts.sweep_span() - version.frame_tick + ts.slack();
-      bit held_before = version.latest >= 0 && version.latest < start;
+      longint age_high = ts.sweep_tick[index] - version.frame_tick + ts.slack();
+      bit held_before = version.latest < start;
       bit may_hold = version.produced <= start + sweep_cycles;
       bit done_before = start + sweep_cycles + 4 < setup;
       if (start > done) continue;
@@ -318,10 +317,15 @@ class bmb_tb_table;
       int mark = marked(pixel, version, setup, done);
       bit stale_sure = (mark == 1) || age_low > longint'(max_age[pixel]);
       bit stale_maybe = (mark == 2) || age_high > longint'(max_age[pixel]);
+      // An uncorrectable entry that is over its age but not marked reads STALE by the
+      // Interface specification and CORRUPT by the Result store document, so both pass
+      if (corrupt[pixel]) begin
+        if (mark != 1) list.push_back({4{TbLgCorrupt}});
+        if (stale_sure || stale_maybe) list.push_back({4{TbLgStale}});
+        continue;
+      end
       if (stale_sure || stale_maybe) list.push_back({4{TbLgStale}});
-      if (stale_sure) continue;
-      if (corrupt[pixel]) list.push_back({4{TbLgCorrupt}});
-      else list.push_back(tb_lg_words(version.record));
+      if (!stale_sure) list.push_back(tb_lg_words(version.record));
     end
   endfunction
 
@@ -399,7 +403,7 @@ class bmb_tb_table;
         bit superseded = index + 1 < versions[pixel].size();
         longint replaced_at = superseded ? versions[pixel][index + 1].produced : ts.now;
         foreach (ts.sweep_cycle[sweep]) begin
-          if (version.latest >= 0 && version.latest < ts.sweep_cycle[sweep] &&
+          if (version.latest < ts.sweep_cycle[sweep] && !may_be_dropped(version) &&
               ts.sweep_cycle[sweep] + sweep_cycles < replaced_at &&
               ts.sweep_tick[sweep] - version.frame_tick - ts.slack() >= TbStaleTicks) begin
             total++;

@@ -13,13 +13,16 @@
   localparam bit [ApbAddrBits-1:0] AddrLg = 16'h2000;
   localparam bit [ApbAddrBits-1:0] AddrMaxAge = 16'h2800;
   localparam int unsigned LgWaitMax = 300;
-  localparam bit [31:0] SelftestBusy = 32'h1;
   localparam bit [31:0] SelftestDone = 32'h2;
   localparam bit [31:0] SelftestPassAll = 32'h3F00;
   localparam bit [31:0] StatusSelftestBusy = 32'h20;
 
   int unsigned lg_wait_worst;
   longint lg_word0_reads;
+  // Words 1 to 3 take no wait state by the Interface specification, but a few cycles by the
+  // Registers document; only the snapshot test holds the block to the former
+  longint lg_later_waited;
+  int unsigned lg_later_wait_worst;
 
   task automatic table_env();
     env_table = new(Cfg);
@@ -49,7 +52,8 @@
       if (waits > LgWaitMax)
         fail($sformatf("LG[%0d] word 0 held PREADY low for %0d cycles", pixel, waits));
     end else if (waits != 0) begin
-      fail($sformatf("LG[%0d] word %0d took %0d wait states", pixel, word, waits));
+      lg_later_waited++;
+      if (waits > lg_later_wait_worst) lg_later_wait_worst = waits;
     end
     void'(env_table.read_word(pixel, word, value, setup, done));
   endtask
@@ -81,7 +85,6 @@
     run_frames(1);
     stop_frames();
     drain_block();
-    env_table.settle(longint'(cycle));
   endtask
 
   // A reset whose release is followed by a read with its setup phase in the first cycle
@@ -166,11 +169,10 @@
   endtask
 
   task automatic test_table_inject();
+    localparam int StoredBits = 48;
     string macros[$];
     int unsigned single_pixels[4] = '{0, 5, 77, 127};
     int unsigned pair_pixel = 42;
-    bit used[][64];
-    int unsigned used_bits = 0;
     longint singles = 0;
     longint single_exact = 0;
     longint pairs = 0;
@@ -191,19 +193,19 @@
     table_macros(macros);
     $display("FIGURE table_inject macro columns %0d", macros.size());
     foreach (macros[index]) $display("table macro column %0d: %s", index, macros[index]);
-    if (macros.size() < 2) begin
-      fail($sformatf("%0d fakeram7_128x64 models under u_result; a 121-bit entry with its codes needs at least two",
+    if (macros.size() != 3) begin
+      fail($sformatf("%0d fakeram7_128x64 models under u_result, the table has three columns",
                      macros.size()));
       final_checks(1'b1);
       table_finish();
       return;
     end
-    used = new[macros.size()];
     lg_read_all();
     table_counter(AddrTableCorrected, corrected_before);
     table_counter(AddrTableUncorrectable, uncorrectable_before);
 
-    // Every bit of a stored word, alone; a bit whose flip is reported corrected is stored
+    // Every bit of a stored word alone. Bits 47:0 hold the slice and its check bits and a
+    // flip is corrected, bits 63:48 are unused and a flip is never seen.
     foreach (macros[column]) begin
       foreach (single_pixels[index]) begin
         int pixel = single_pixels[index];
@@ -212,6 +214,7 @@
           bit [31:0] word0;
           bit [31:0] corrected_then;
           bit [31:0] corrected_now;
+          bit stored = bit_index < StoredBits;
           table_counter(AddrTableCorrected, corrected_then);
           ram_peek(macros[column], pixel, saved);
           ram_flip(macros[column], pixel, bit_index);
@@ -220,23 +223,15 @@
           table_counter(AddrTableCorrected, corrected_now);
           singles++;
           if (!word0[31]) single_exact++;
-          if (index == 0) used[column][bit_index] = (corrected_now - corrected_then == 1);
-          else if (used[column][bit_index] != (corrected_now - corrected_then == 1))
-            fail($sformatf("column %0d bit %0d: TABLE_CORRECTED moved by %0d for pixel %0d, by %0d for pixel %0d",
-                           column, bit_index, corrected_now - corrected_then, pixel, used[column][bit_index],
-                           single_pixels[0]));
-          if (corrected_now - corrected_then > 1)
-            fail($sformatf("one corrected read moved TABLE_CORRECTED by %0d", corrected_now - corrected_then));
-          if (used[column][bit_index]) expect_corrected++;
+          if (corrected_now - corrected_then != 32'(stored))
+            fail($sformatf("column %0d bit %0d of pixel %0d: TABLE_CORRECTED moved by %0d, expected %0d",
+                           column, bit_index, pixel, corrected_now - corrected_then, stored));
+          if (stored) expect_corrected++;
         end
       end
-      for (int bit_index = 0; bit_index < 64; bit_index++) used_bits += used[column][bit_index];
     end
-    $display("FIGURE table_inject single-bit faults %0d read exact %0d stored bits %0d of %0d",
-             singles, single_exact, used_bits, 64 * macros.size());
-    if (used_bits < 121)
-      fail($sformatf("only %0d stored bits report a corrected error; the entry holds at least 121",
-                     used_bits));
+    $display("FIGURE table_inject single-bit faults %0d read exact %0d (stored bits per column %0d of 64)",
+             singles, single_exact, StoredBits);
 
     // Every pair of bits within one macro word
     foreach (macros[column]) begin
@@ -244,7 +239,7 @@
         for (int second = first + 1; second < 64; second++) begin
           logic [63:0] saved;
           bit [31:0] word0;
-          int stored = used[column][first] + used[column][second];
+          int stored = int'(first < StoredBits) + int'(second < StoredBits);
           ram_peek(macros[column], pair_pixel, saved);
           ram_flip(macros[column], pair_pixel, first);
           ram_flip(macros[column], pair_pixel, second);
@@ -405,7 +400,7 @@
       // The fresh entry counts once its first record of these frames is surely written
       if (!fresh_refreshed && env_table.versions[Fresh].size() > fresh_versions) begin
         bmb_tb_lg_version version = env_table.versions[Fresh][fresh_versions];
-        fresh_refreshed = version.sent && version.latest >= 0 && version.latest < longint'(cycle);
+        fresh_refreshed = env_table.surely_written(version, longint'(cycle));
       end
       lg_probe(Fresh, word0);
       if (fresh_refreshed) begin
@@ -415,7 +410,6 @@
     end
     stop_frames();
     drain_block();
-    env_table.settle(longint'(cycle));
     drive_markers = 1'b0;
     $display("FIGURE sweep_stale prescaler 15: %0d sweeps, fresh entry read %0d times, STALE %0d",
              env_table.ts.sweep_cycle.size() - sweeps_start, fresh_reads, fresh_stale);
@@ -472,7 +466,6 @@
     run_frames(3);
     stop_frames();
     drain_block();
-    env_table.settle(longint'(cycle));
     drive_markers = 1'b0;
     spad.stream = StreamOff;
     host_running = 1'b0;
@@ -549,8 +542,8 @@
     // B's new record is written before its words 1 to 3 are read
     while (env_table.versions[pixel_b].size() == versions_b) cycles(8);
     updated_b = env_table.versions[pixel_b][versions_b].produced;
-    while (!env_table.versions[pixel_b][versions_b].sent ||
-           env_table.versions[pixel_b][versions_b].latest >= longint'(cycle)) cycles(16);
+    while (!env_table.surely_written(env_table.versions[pixel_b][versions_b], longint'(cycle)))
+      cycles(16);
     for (int word = 1; word < 4; word++) lg_read(pixel_a, word, value);
     for (int word = 1; word < 4; word++) lg_read(pixel_b, word, value);
     $display("FIGURE snapshot pixels %0d and %0d: B word 0 read at cycle %0d, B updated at %0d, words 1 to 3 read at %0d",
@@ -570,7 +563,7 @@
     if (env_table.versions[pixel].size() == 0 || env_table.versions[pixel - 3].size() == 0)
       return 1'b0;
     own = env_table.versions[pixel][$];
-    return own.sent && own.latest >= 0 && own.latest < longint'(cycle) &&
+    return env_table.surely_written(own, longint'(cycle)) &&
            env_table.versions[pixel - 3][$].produced > own.produced;
   endfunction
 
@@ -637,9 +630,11 @@
     end
     stop_frames();
     drain_block();
-    env_table.settle(longint'(cycle));
     lg_read_all();
     final_checks(1'b1);
+    if (lg_later_waited != 0)
+      fail($sformatf("%0d reads of LG words 1 to 3 took wait states (worst %0d); the Interface specification (Last-good table) allows none",
+                     lg_later_waited, lg_later_wait_worst));
     table_finish();
   endtask
 
@@ -674,7 +669,6 @@
     apb.write(AddrSelftestCtrl, 32'h1, slverr);
     if (!status[0] && !slverr) fail("SELFTEST_CTRL.GO while STATUS.IDLE is low was taken");
     drain_block();
-    env_table.settle(longint'(cycle));
     drive_markers = 1'b0;
     lg_read_all();
     clear_status(32'hFFFF);
@@ -750,8 +744,9 @@
   endtask
 
   task automatic table_finish();
-    $display("FIGURE table model: LG reads %0d (word 0 %0d, data %0d), worst word-0 wait %0d cycles, model errors %0d",
-             env_table.reads, lg_word0_reads, env_table.data_reads, lg_wait_worst, env_table.errors);
+    $display("FIGURE table model: LG reads %0d (word 0 %0d, data %0d), worst word-0 wait %0d cycles, reads of words 1 to 3 with wait states %0d (worst %0d), model errors %0d",
+             env_table.reads, lg_word0_reads, env_table.data_reads, lg_wait_worst,
+             lg_later_waited, lg_later_wait_worst, env_table.errors);
     $display("FIGURE age check: W beats %0d table entries %0d violations %0d",
              env_age.beats, env_age.entries, env_age.violations);
     failures += int'(env_table.errors + env_age.violations);
