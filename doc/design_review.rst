@@ -32,14 +32,19 @@ current design. A row whose test does not exist yet says so.
      - critical
      - The sweep marks only clean entries, never touches a marked or corrupt one, and marks
        at a quarter wrap (16,384 ticks).
-     - not built yet (last-good table)
+     - ``make test-top-sweep_stale``, passes: an unrefreshed entry read STALE at every read
+       after its first STALE through five sweeps at ``TS_PRESCALE`` 0 and one more at 15, an
+       entry refreshed every frame never read STALE, ``SWEEPS`` and ``SWEEP_MARKED`` as the
+       model has them
    * - R3
      - With a short prescaler a frame's last record is built more than a wrap after its
        frame timestamp, so a 7 ms old record passes a 1 ms age check.
      - critical
      - The sweep also marks queued records and the sequencer's frame timestamps, and a
        marked record is never sent.
-     - not built yet (age check and sweep)
+     - ``make test-top-age_long``, passes: the age check on every W beat and table read,
+       every record of a marked frame or over its ``MAX_AGE`` dropped into
+       ``RING_DROP_AGE``, every record sent or counted
    * - R4
      - Enable is cleared in the fine phase. The last frame is never estimated, and on
        re-enable the next coarse phase estimates the stale half with new calibration.
@@ -54,13 +59,17 @@ current design. A row whose test does not exist yet says so.
      - critical
      - The snapshot is tagged with its pixel and a valid bit. A mismatch returns the
        NO-SNAPSHOT word.
-     - not built yet (last-good table)
+     - ``make test-top-snapshot``: the snapshot rules hold for three interleaved pairs and
+       after reset, but the test is a known failure because words 1 to 3 take up to three
+       wait states where :doc:`interface` allows none
    * - R6
      - A stuck row bit in the last-good table returns pixel 4's record for pixel 5 as good,
        and a single flipped bit reads CORRUPT.
      - critical
      - Each table entry carries a SECDED code with the pixel index folded in.
-     - not built yet (last-good table)
+     - ``make test-top-table_inject``, passes: every single-bit fault corrected, every
+       pair of stored bits and every stuck row address bit in each of the three macro columns
+       read CORRUPT, no wrong record read as good
    * - R7
      - Two targets 3 ns apart share a coarse bin. One window is placed, the estimator takes
        one peak per window, and the second target is lost.
@@ -99,7 +108,9 @@ current design. A row whose test does not exist yet says so.
      - A stale flip-flop per entry beside its valid bit. The sweep sets it from the
        corrected timestamp, an update clears it, and a stale entry never returns data.
        This is the rule for the last-good table when it is built.
-     - not built yet (last-good table)
+     - ``make test-top-sweep_stale``, passes: one stored bit of the entry flipped before the
+       first sweep and two more after its mark, and reads within 1,500 ticks after each
+       wrap of its age, all STALE
    * - R12
      - A stuck address bit in one macro of a wide word mixes slices of two rows under one
        code, and three differing bits can look like a correctable error.

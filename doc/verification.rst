@@ -545,6 +545,11 @@ that decides it.
        last-good table port. Seen none, because the result store does not build the table
        yet.
      - :doc:`interface`, Last-good table and Self-test
+   * - ``top-snapshot``
+     - Reads of ``LG`` words 1 to 3. Expected no wait state. Seen up to three, on 1,182 of
+       the 1,186 reads of the run. Every word read has the expected value. :doc:`registers`
+       (Bus behaviour) now allows a few cycles, so one of the two documents must change.
+     - :doc:`interface`, Last-good table
 
 Not covered
 -----------
@@ -552,15 +557,23 @@ Not covered
 These parts of the plan are not in the top-level tests yet: the ECC injection campaign
 (one fault of each kind per pixel and frame), stuck address bits, the ``INJECT`` registers
 and the maintenance port, lost markers across a frame boundary and the
-re-grid rule (modelled by the tracker, not driven), the watchdog, the wrap sweep and the
-last-good table with its freshness check, ring re-enable with bursts outstanding, and the
-10,000-pixel accuracy run, which belongs to the fine estimator's testbench. The frame
-timestamp is checked for consistency within a frame, not against the prescaler. The testbench does not judge the exact cycle at
+re-grid rule (modelled by the tracker, not driven), the watchdog, ring re-enable with
+bursts outstanding, the ``LG_INJECT`` registers, and the 10,000-pixel accuracy run, which
+belongs to the fine estimator's testbench. The frame timestamp is checked against the
+prescaler only in the table tests, which keep their own timestamp. The testbench does not judge the exact cycle at
 which the marker timeout ends the phase, only that events are rejected from 16 cycles after
 it on.
 
-When the last-good table is built, its tests must include these cases from
-:doc:`design_review`: an entry written at tick 0, one stored bit flipped before the first
-sweep, and a read at tick 65,636, which must return STALE and never data (R11); a marked
-entry with two flipped bits, which must never read as good; and a stuck address bit in one
-macro column of the table, injected per column, which must read CORRUPT (R12).
+The cases of :doc:`design_review` R11 and R12 for the last-good table are in
+``test-top-sweep_stale`` (a stored bit flipped before the first sweep, reads after each wrap
+of the entry's age, two more flipped bits once it is marked) and ``test-top-table_inject``
+(a stuck row address bit in each macro column).
+
+The table tests leave these gaps. A refreshed entry that never reads STALE cannot be shown
+at ``TS_PRESCALE`` 0: ``MAX_AGE`` is at most 16,383 ticks, so an entry reads STALE once its
+frame started 16,384 cycles ago, and every top-level frame is longer than that. So
+``test-top-sweep_stale`` shows it at ``TS_PRESCALE`` 15. At 0 no frame runs and the table is
+written only by the self-test, because the sweep would mark every frame before its records
+exist. The word-0
+read meets a sweep only as often as the test aims one at it, and the record path is never
+marked in the update queue on purpose.

@@ -254,10 +254,23 @@ class bmb_tb_table;
     return version.latest < cycle && !may_be_dropped(version);
   endfunction
 
-  // The self-test empties entries 0 and 1
-  function void empty_entry(int pixel);
-    versions[pixel].delete();
-    corrupt[pixel] = 1'b0;
+  // The self-test empties entries 0 and 1 and leaves the snapshot on entry 1, reading EMPTY.
+  // Its own reads may replace the snapshot between a host's word 0 and words 1 to 3.
+  longint selftest_cycle[$];
+  int unsigned selftest_cycles = 1200;
+
+  function void selftest_started(longint cycle);
+    for (int pixel = 0; pixel < 2; pixel++) begin
+      versions[pixel].delete();
+      corrupt[pixel] = 1'b0;
+    end
+    selftest_cycle.push_back(cycle);
+  endfunction
+
+  function bit selftest_between(longint first, longint last);
+    foreach (selftest_cycle[index])
+      if (selftest_cycle[index] <= last && selftest_cycle[index] + selftest_cycles >= first) return 1'b1;
+    return 1'b0;
   endfunction
 
   function void set_corrupt(int pixel, bit value, longint cycle);
@@ -360,8 +373,13 @@ class bmb_tb_table;
       if (!value[31]) data_reads++;
       return 1'b1;
     end
+    if (snap_valid && snap_pixel == pixel && value == TbLgNoSnapshot &&
+        selftest_between(snap_done, done)) begin
+      snap_valid = 1'b0;
+      return 1'b1;
+    end
     if (!snap_valid || snap_pixel != pixel) begin
-      if (value != TbLgNoSnapshot) begin
+      if (value != TbLgNoSnapshot && !(pixel == 1 && value == TbLgEmpty && selftest_between(setup - 2000, done))) begin
         fail($sformatf("LG[%0d] word %0d reads %s without a snapshot of this pixel, expected NO-SNAPSHOT",
                        pixel, word, tb_lg_word_name(value)));
         return 1'b0;

@@ -306,6 +306,7 @@
     localparam int unsigned Fresh = 0;
     localparam int unsigned Other = 64;
     int unsigned selftests = 0;
+    int unsigned sweep_reads = 0;
     int unsigned sweeps_start;
     int unsigned frozen_reads = 0;
     int unsigned frozen_stale = 0;
@@ -335,7 +336,14 @@
     if (macros.size() > 0) ram_flip(macros[0], Frozen, 3);
     while (env_table.ts.sweep_cycle.size() < sweeps_start + 5 ||
            env_table.ts.ticks % TbSweepTicks < 2000) begin
-      cycles(300 + $urandom_range(1200));
+      longint to_sweep = TbSweepTicks - env_table.ts.ticks % TbSweepTicks;
+      // Every other sweep meets a word-0 read set up within a few cycles of its pulse
+      if (to_sweep < 1600 && to_sweep > 8 && (env_table.ts.ticks / TbSweepTicks) % 2 == 0) begin
+        cycles(int'(to_sweep) - 5 + $urandom_range(4));
+        sweep_reads++;
+      end else begin
+        cycles(300 + $urandom_range(1200));
+      end
       lg_probe(Frozen, word0);
       frozen_reads++;
       if (word0 == TbLgStale) begin
@@ -360,15 +368,14 @@
           apb.write(AddrSelftestCtrl, 32'h1, slverr);
           if (slverr) fail("SELFTEST_CTRL.GO refused while idle and disabled");
           else selftests++;
-          env_table.empty_entry(0);
-          env_table.empty_entry(1);
+          env_table.selftest_started(longint'(cycle));
         end
       end
     end
     selftest_wait();
-    $display("FIGURE sweep_stale prescaler 0: %0d sweeps, ticks %0d, frozen entry read %0d times, STALE %0d, self-tests run %0d",
+    $display("FIGURE sweep_stale prescaler 0: %0d sweeps, ticks %0d, frozen entry read %0d times, STALE %0d, reads at a sweep %0d, self-tests run %0d, worst word-0 wait %0d cycles",
              env_table.ts.sweep_cycle.size() - sweeps_start, env_table.ts.ticks, frozen_reads,
-             frozen_stale, selftests);
+             frozen_stale, sweep_reads, selftests, lg_wait_worst);
     if (!frozen_marked) fail($sformatf("LG[%0d] never read STALE through five sweeps", Frozen));
 
     // Frames with the table updated every frame at a prescaler of 15 (a sweep every 524,288
@@ -712,18 +719,19 @@
     $display("FIGURE selftest_table counts: ECC_CORRECTED +%0d ECC_UNCORRECTABLE +%0d TABLE_UNCORRECTABLE +%0d",
              ecc_corrected[1] - ecc_corrected[0], ecc_uncorrectable[1] - ecc_uncorrectable[0],
              table_uncorrectable[1] - table_uncorrectable[0]);
-    if (ecc_corrected[1] - ecc_corrected[0] != 1 || ecc_uncorrectable[1] - ecc_uncorrectable[0] != 2 ||
+    // Maintenance reads report in their response only, so the histogram faults are not
+    // counted; the corrupt table entry is, as any table read (Registers, Self-test)
+    if (ecc_corrected[1] != ecc_corrected[0] || ecc_uncorrectable[1] != ecc_uncorrectable[0] ||
         table_uncorrectable[1] - table_uncorrectable[0] != 1)
-      fail("the self-test's faults are not counted as one corrected, two uncorrectable and one table error");
+      fail("the self-test's faults are not counted as one uncorrectable table read alone");
     reg_read("EVENT_STATUS", value);
-    if ((value[15:0] & 16'hE200) != 16'hE200)
-      fail($sformatf("EVENT_STATUS 0x%04h lacks SELF_TEST, TABLE_ERROR, ECC_CORRECTED or ECC_UNCORRECTABLE",
+    if (value[15:0] != 16'hC000)
+      fail($sformatf("EVENT_STATUS 0x%04h after the self-test, expected SELF_TEST and TABLE_ERROR alone",
                      value[15:0]));
-    expect_vectors('{SrcSelfTest, SrcTableError, SrcEccCorrected, SrcEccUncorrectable});
+    expect_vectors('{SrcSelfTest, SrcTableError});
 
     // Entries 0 and 1 EMPTY, the others as before
-    env_table.empty_entry(0);
-    env_table.empty_entry(1);
+    env_table.selftest_started(longint'(cycle));
     lg_read_all();
     apb.write(reg_addr("CTRL", 0), CtrlEnable, slverr);
     if (slverr) fail("CTRL.ENABLE refused after the self-test");
