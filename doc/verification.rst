@@ -380,8 +380,8 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        marked or surely over-age record in ``RING_DROP_AGE``, ``SWEEP_MARKED`` at least the
        entries the model marks (:doc:`design_review` R3)
    * - ``test-top-snapshot``
-     - Each of the four LG words and each ``ERRLOG`` register read in the first cycle after
-       a reset, the error log snapshot taken and dropped, every LG word after reset, then
+     - Every LG word of every pixel and every ``ERRLOG`` register read in the first cycle
+       after a reset of its own, the error log snapshot taken and dropped, every LG word after reset, then
        three pairs A and B during frames: word 1 of A, word 0 of A and of B three pixels
        before B's next record, words 1 to 3 of A and of B once B's new record is written
      - EMPTY and NO-SNAPSHOT after reset, words 1 to 3 of A NO-SNAPSHOT, of B the entry as

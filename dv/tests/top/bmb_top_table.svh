@@ -584,11 +584,12 @@
     foreach (errlog[index]) errlog[index] = AddrErrlogKind + ApbAddrBits'(4 * index);
 
     // Every LG word and every error log register in the first cycle after a reset
-    for (int word = 0; word < 4; word++) begin
-      int pixel = (word == 0) ? 0 : 5 * word;
-      read_after_reset(lg_addr(pixel, word), value, setup);
-      first_cycle_reads++;
-      void'(env_table.read_word(pixel, word, value, setup, setup + 1));
+    for (int pixel = 0; pixel < Cfg.Pixels; pixel++) begin
+      for (int word = 0; word < 4; word++) begin
+        read_after_reset(lg_addr(pixel, word), value, setup);
+        first_cycle_reads++;
+        void'(env_table.read_word(pixel, word, value, setup, setup + 1));
+      end
     end
     for (int index = 1; index < 6; index++) begin
       read_after_reset(errlog[index], value, setup);
