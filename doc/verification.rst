@@ -455,6 +455,28 @@ Seed 1, every assertion on.
    * - ``test-top-ecc``
      - ``ECC_CORRECTED`` 1, ``ECC_UNCORRECTABLE`` 1, one pixel flagged
      -
+   * - ``test-top-table_inject``
+     - three macro columns; 768 single-bit faults, all read exact; 6,048 double-bit faults,
+       the 3,384 in stored bits read CORRUPT; 42 stuck row address bits with 5,376 reads,
+       the 2,688 of moved rows read CORRUPT; ``TABLE_CORRECTED`` 2,880 and
+       ``TABLE_UNCORRECTABLE`` 6,072 as expected; no wrong record read as good
+     - no wrong record read as good (R6)
+   * - ``test-top-sweep_stale``
+     - ``TS_PRESCALE`` 0: five sweeps, the unrefreshed entry read 169 times, STALE from its
+       16th read on, three reads at a sweep (word-0 wait up to 137 cycles), 33 self-tests
+       against the sweep; ``TS_PRESCALE`` 15: the refreshed entry read 240 times, never
+       STALE; ``SWEEPS`` 6 and ``SWEEP_MARKED`` 126 as the model has them
+     - STALE at every read after the first (R2, R11)
+   * - ``test-top-age_long``
+     - 896 records, 185 sent, 711 in ``RING_DROP_AGE`` (401 of them marked by the sweep
+       before the estimator put them out), every W beat and every entry read as data within
+       its ``MAX_AGE`` (closest 9 ticks), ``SWEEP_MARKED`` 302 for at least 301 marked entries
+     - no record beyond its age limit, every record counted (R3)
+   * - ``test-top-selftest_table``
+     - ``SELFTEST_STATUS`` 0x0000_3F02, ``TABLE_UNCORRECTABLE`` +1, ``ECC_CORRECTED`` and
+       ``ECC_UNCORRECTABLE`` unchanged, ``EVENT_STATUS`` 0xC000, entries 0 and 1 EMPTY and
+       the other 126 unchanged, GO refused while enabled and during a frame
+     - :doc:`interface`, Self-test
 
 Run time
 ~~~~~~~~
