@@ -486,6 +486,12 @@ Seed 1, every assertion on.
        before the estimator put them out), every W beat and every entry read as data within
        its ``MAX_AGE`` (closest 9 ticks), ``SWEEP_MARKED`` 302 for at least 301 marked entries
      - no record beyond its age limit, every record counted (R3)
+   * - ``test-top-snapshot``
+     - 518 reads in the first cycle after a reset (every LG word of 128 pixels and the six
+       ``ERRLOG`` registers), all EMPTY, NO-SNAPSHOT or an empty log; in three pairs B was
+       updated 420 to 610 cycles after its word-0 read and its words 1 to 3 still gave the
+       old entry; words 1 to 3 waited up to three cycles (known failure)
+     - words 1 to 3 without a wait state (R5)
    * - ``test-top-selftest_table``
      - ``SELFTEST_STATUS`` 0x0000_3F02, ``TABLE_UNCORRECTABLE`` +1, ``ECC_CORRECTED`` and
        ``ECC_UNCORRECTABLE`` unchanged, ``EVENT_STATUS`` 0xC000, entries 0 and 1 EMPTY and
