@@ -43,6 +43,16 @@ checks of the outputs in reset (no AXI valid or BREADY, no PREADY, ``irq_o`` low
      - Monitor bound into ``bmb_tcspc`` on the unit channels (scan, clip, ctx, res)
    * - ``dv/tb/bmb_tb_util.svh``, ``bmb_tb_regs.svh``
      - Register access, frame setup, the end-of-test checks
+   * - ``dv/tb/bmb_tb_table.svh``, ``bmb_tb_age_check.svh``
+     - Model of the timestamp, the last-good table, its readout words, snapshot and sweep,
+       and the checker of the third invariant on every W beat and every table read
+   * - ``dv/tb/bmb_tb_table_mon.sv``
+     - Monitor bound into ``bmb_tcspc`` that feeds the table model and the age check
+   * - ``dv/tb/bmb_tb_ram_hook.sv``
+     - Hook bound into every ``fakeram7_128x64`` model, so a test can flip, peek, poke and
+       stick address bits of the table's macros without naming their hierarchy
+   * - ``dv/tests/top/bmb_top_table.svh``
+     - The tests of the last-good table, the sweep, the record age and the self-test
    * - ``dv/tests/top/bmb_top_tests.svh``, ``bmb_top_directed.svh``
      - The tests, picked at run time with ``+TEST=<name>``
    * - ``dv/tb/bmb_top_model_check.py``
@@ -197,6 +207,27 @@ Ring
    At the end ``RING_WPTR`` must equal those records up to the first error response, and
    ``RING_SENT`` all OKAY records.
 
+Record age and the last-good table
+   The testbench keeps its own timestamp, which advances every ``TS_PRESCALE + 1`` cycles
+   from reset, and its own list of sweeps (every crossing of a multiple of 32,768 ticks).
+   The block's prescaler phase is not specified to the cycle, so every check allows two
+   ticks plus four cycles. Every record's TIMESTAMP must be the model's timestamp at its
+   frame's first marker. For every W beat the check code must be right, the frame must have
+   started, the record must not belong to a frame the sweep marked, and its age at the
+   earliest cycle it can have been committed (32 cycles before its burst's AWVALID, and not
+   before the estimator put it out) must be within ``MAX_AGE`` of its pixel. The same age
+   check applies to every entry read out of the table as data. The table model keeps, per
+   pixel, every good record the estimator produced that was not marked, and accepts a read
+   that matches the newest one surely written before the read, or any later one that may
+   have been written. A good record goes to the table from the result store's input stage,
+   so it counts as surely written ``Cfg.Pixels + 40`` cycles after the estimator put it out
+   (the update queue and the sweep's hold of the port included), unless a sweep in that time
+   may have marked it. It applies EMPTY, STALE (age above ``MAX_AGE`` or a sweep
+   mark), CORRUPT (a fault the test put in) in that order, and follows the snapshot from
+   each word-0 read. An uncorrectable entry over its age that the sweep has not marked may
+   read STALE or CORRUPT, because :doc:`interface` and :doc:`result_store` order these two
+   checks differently.
+
 Tests
 -----
 
@@ -342,6 +373,47 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        (the coarse phase gets the same stream, so the window is placed there)
      - more than 2^20 clipped increments, accepted events equal counts plus ``LOSS``
        exactly, no drop
+   * - ``test-top-table_inject``
+     - One frame and its tail fill the table. Through the hooks of the table's
+       ``fakeram7_128x64`` models: every bit of the stored word of four pixels flipped alone
+       in each macro column, every pair of bits of one word in each column, and each of the
+       seven row address bits stuck at 0 and at 1 in each column with every pixel read.
+       Bits 47:0 of a column word are stored and covered by its code and bits 63:48 are
+       unused (:doc:`result_store`, Last-good table).
+     - single-bit faults read the exact record and count once in ``TABLE_CORRECTED`` when
+       the bit is stored, pairs of stored bits and moved rows read CORRUPT and count in
+       ``TABLE_UNCORRECTABLE``, no wrong record reads as good (:doc:`design_review` R6)
+   * - ``test-top-sweep_stale``
+     - One frame fills the table, then ``TS_PRESCALE`` 0 with the block idle for five
+       sweeps. Pixel 37 is read every 300 to 1,500 cycles, one of its stored bits flipped
+       before the first sweep and two more once it reads STALE. The self-test runs every
+       fifth read and writes entries 0 and 1 against the sweep. Then ``TS_PRESCALE`` 15 with
+       frames running through one more sweep, pixel 37 kept from refreshing by a double-bit
+       histogram error in every gap and pixel 0 refreshed every frame.
+     - pixel 37 reads STALE at every read after its first STALE, pixel 0 never reads STALE
+       once refreshed, ``SWEEPS`` equals the model (:doc:`design_review` R2, R11)
+   * - ``test-top-age_long``
+     - Frames of 64, 16 and 64 shots, ``MAX_AGE`` of pixel p from 9,000 + 40p, three frames
+       at ``TS_PRESCALE`` 15 (a frame is about 10,100 ticks, so about a third of the records
+       is over age) and three at 3 (40,500 ticks, so the sweep marks every frame), a random
+       entry read every 1,000 to 2,000 cycles
+     - the age check on every W beat and every table read, records produced equal
+       ``RING_SENT`` plus ``RING_DROP_FULL``, ``RING_DROP_FIFO`` and ``RING_DROP_AGE``, every
+       marked or surely over-age record in ``RING_DROP_AGE``, ``SWEEP_MARKED`` at least the
+       entries the model marks (:doc:`design_review` R3)
+   * - ``test-top-snapshot``
+     - Every LG word of every pixel and every ``ERRLOG`` register read in the first cycle
+       after a reset of its own, the error log snapshot taken and dropped, every LG word after reset, then
+       three pairs A and B during frames: word 1 of A, word 0 of A and of B three pixels
+       before B's next record, words 1 to 3 of A and of B once B's new record is written
+     - EMPTY and NO-SNAPSHOT after reset, words 1 to 3 of A NO-SNAPSHOT, of B the entry as
+       of its word-0 read (:doc:`design_review` R5)
+   * - ``test-top-selftest_table``
+     - ``SELFTEST_CTRL.GO`` while enabled, during a frame and during its tail, then while
+       idle and disabled, with a write of ``CTRL.ENABLE`` straight after
+     - PSLVERR on the three refused starts and on the enable, ``SELFTEST_STATUS`` DONE with
+       every pass bit, the SELF_TEST event and vector, entries 0 and 1 EMPTY and every other
+       entry as the model holds it (:doc:`interface`, Self-test)
 
 Results
 ~~~~~~~
@@ -418,6 +490,34 @@ Seed 1, every assertion on.
    * - ``test-top-ecc``
      - ``ECC_CORRECTED`` 1, ``ECC_UNCORRECTABLE`` 1, one pixel flagged
      -
+   * - ``test-top-table_inject``
+     - three macro columns; 768 single-bit faults, all read exact; 6,048 double-bit faults,
+       the 3,384 in stored bits read CORRUPT; 42 stuck row address bits with 5,376 reads,
+       the 2,688 of moved rows read CORRUPT; ``TABLE_CORRECTED`` 2,880 and
+       ``TABLE_UNCORRECTABLE`` 6,072 as expected; no wrong record read as good
+     - no wrong record read as good (R6)
+   * - ``test-top-sweep_stale``
+     - ``TS_PRESCALE`` 0: five sweeps, the unrefreshed entry read 169 times, STALE from its
+       16th read on, three reads at a sweep (word-0 wait up to 137 cycles), 33 self-tests
+       against the sweep; ``TS_PRESCALE`` 15: the refreshed entry read 240 times, never
+       STALE; ``SWEEPS`` 6 and ``SWEEP_MARKED`` 126 as the model has them
+     - STALE at every read after the first (R2, R11)
+   * - ``test-top-age_long``
+     - 896 records, 185 sent, 711 in ``RING_DROP_AGE`` (401 of them marked by the sweep
+       before the estimator put them out), every W beat and every entry read as data within
+       its ``MAX_AGE`` (closest 9 ticks), ``SWEEP_MARKED`` 302 for at least 301 marked entries
+     - no record beyond its age limit, every record counted (R3)
+   * - ``test-top-snapshot``
+     - 518 reads in the first cycle after a reset (every LG word of 128 pixels and the six
+       ``ERRLOG`` registers), all EMPTY, NO-SNAPSHOT or an empty log; in three pairs B was
+       updated 420 to 610 cycles after its word-0 read and its words 1 to 3 still gave the
+       old entry; words 1 to 3 waited up to three cycles (known failure)
+     - words 1 to 3 without a wait state (R5)
+   * - ``test-top-selftest_table``
+     - ``SELFTEST_STATUS`` 0x0000_3F02, ``TABLE_UNCORRECTABLE`` +1, ``ECC_CORRECTED`` and
+       ``ECC_UNCORRECTABLE`` unchanged, ``EVENT_STATUS`` 0xC000, entries 0 and 1 EMPTY and
+       the other 126 unchanged, GO refused while enabled and during a frame
+     - :doc:`interface`, Self-test
 
 Run time
 ~~~~~~~~
@@ -490,31 +590,48 @@ The ``COVER`` lines count what each run reached. Counts below are from the runs 
 Known failures
 --------------
 
-A test that fails against the current design stays in ``make test`` and is listed in
-``TB_TOP_KNOWN_FAIL`` in ``dv/tb/Makefile.inc`` with its reason and, in a table here, with
-its stimulus, the expected and the seen result and the section that decides it. Such a test
-still runs and prints its figures and its failure, but does not fail the run. A listed test
-that passes prints a note that it should be taken off the list. No test is listed at
-present.
+The tests below fail against the current design. They stay in ``make test`` and are listed
+in ``TB_TOP_KNOWN_FAIL`` in ``dv/tb/Makefile.inc`` with their reasons. Each still runs,
+prints its figures and its failure with the reason, and does not fail the run. A listed test
+that passes prints a note that it should be taken off the list. Each case names the section
+that decides it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 50 25
+
+   * - Tests
+     - Stimulus, expected, seen
+     - Decided by
+   * - ``top-snapshot``
+     - Reads of ``LG`` words 1 to 3. Expected no wait state. Seen up to three, on 1,182 of
+       the 1,186 reads of the run. Every word read has the expected value. :doc:`registers`
+       (Bus behaviour) now allows a few cycles, so one of the two documents must change.
+     - :doc:`interface`, Last-good table
 
 Not covered
 -----------
 
 These parts of the plan are not in the top-level tests yet: the ECC injection campaign
 (one fault of each kind per pixel and frame), stuck address bits, the ``INJECT`` registers
-and the maintenance port, the self-test, lost markers across a frame boundary and the
-re-grid rule (modelled by the tracker, not driven), the ``WATCHDOGS`` counter (the
-register unit does not show it yet), the wrap sweep of the result store and of the
-last-good table, a stale mark on an aborted frame waiting in the abort queue (the marks on
-running and ended frames are checked by ``test-top-sweep``), the last-good table with its
-freshness check, ring re-enable with bursts outstanding, and the
-10,000-pixel accuracy run, which belongs to the fine estimator's testbench. The frame
-timestamp is checked for consistency within a frame, not against the prescaler. The testbench does not judge the exact cycle at
+and the maintenance port, lost markers across a frame boundary and the
+re-grid rule (modelled by the tracker, not driven), the watchdog, ring re-enable with
+bursts outstanding, a stale mark on an aborted frame waiting in the abort queue, the ``LG_INJECT`` registers, and the 10,000-pixel accuracy run, which
+belongs to the fine estimator's testbench. The frame timestamp is checked against the
+prescaler only in the table tests, which keep their own timestamp. The testbench does not judge the exact cycle at
 which the marker timeout ends the phase, only that events are rejected from 16 cycles after
 it on.
 
-When the last-good table is built, its tests must include these cases from
-:doc:`design_review`: an entry written at tick 0, one stored bit flipped before the first
-sweep, and a read at tick 65,636, which must return STALE and never data (R11); a marked
-entry with two flipped bits, which must never read as good; and a stuck address bit in one
-macro column of the table, injected per column, which must read CORRUPT (R12).
+The cases of :doc:`design_review` R11 and R12 for the last-good table are in
+``test-top-sweep_stale`` (a stored bit flipped before the first sweep, reads after each wrap
+of the entry's age, two more flipped bits once it is marked) and ``test-top-table_inject``
+(a stuck row address bit in each macro column).
+
+The table tests leave these gaps. A refreshed entry that never reads STALE cannot be shown
+at ``TS_PRESCALE`` 0: ``MAX_AGE`` is at most 16,383 ticks, so an entry reads STALE once its
+frame started 16,384 cycles ago, and every top-level frame is longer than that. So
+``test-top-sweep_stale`` shows it at ``TS_PRESCALE`` 15. At 0 no frame runs and the table is
+written only by the self-test, because the sweep would mark every frame before its records
+exist. The word-0
+read meets a sweep only as often as the test aims one at it, and the record path is never
+marked in the update queue on purpose.
