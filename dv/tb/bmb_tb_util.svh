@@ -111,6 +111,9 @@
   endtask
 
   // Invariant 1 over the whole run, ring pointer and ingress counters
+  // Records dropped for their age at commit, as read by the last final_checks
+  int unsigned ring_dropped_age;
+
   task automatic final_checks(bit zero_loss);
     bit [31:0] data;
     longint loss_total = 0;
@@ -158,12 +161,16 @@
     begin
       bit [31:0] full;
       bit [31:0] fifo;
+      bit [31:0] age;
       reg_read("RING_DROP_FULL", full);
       reg_read("RING_DROP_FIFO", fifo);
-      $display("FIGURE ring records %0d dropped_full %0d dropped_fifo %0d", sb.ring_records, full, fifo);
-      if (longint'(full) + longint'(fifo) != sb.ring_skipped + sb.res_queue.size())
-        fail($sformatf("ring drop counters %0d + %0d, records produced but not in the ring %0d",
-                       full, fifo, sb.ring_skipped + sb.res_queue.size()));
+      reg_read("RING_DROP_AGE", age);
+      ring_dropped_age = age;
+      $display("FIGURE ring records %0d dropped_full %0d dropped_fifo %0d dropped_age %0d",
+               sb.ring_records, full, fifo, age);
+      if (longint'(full) + longint'(fifo) + longint'(age) != sb.ring_skipped + sb.res_queue.size())
+        fail($sformatf("ring drop counters %0d + %0d + %0d, records produced but not in the ring %0d",
+                       full, fifo, age, sb.ring_skipped + sb.res_queue.size()));
     end
     $display("FIGURE accepted %0d counted_plus_loss %0d loss %0d dropped %0d cleared_by_abort %0d",
              sb.accepted, count_total() + loss_total, loss_total, drop_total, voided_total());

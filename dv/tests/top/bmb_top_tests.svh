@@ -448,13 +448,15 @@
     if (!found) fail($sformatf("no record of pixel %0d in frame %0d", pixel, frame));
   endtask
 
-  // Every finished frame is estimated, the last one in the tail after disable
+  // Every finished frame is estimated, the last one in the tail after disable. Records too
+  // old at commit are dropped into RING_DROP_AGE, read by final_checks.
   task automatic check_record_count();
     int unsigned expected = (sb.frames.done_frames.size() + sb.frames.aborted_frames.size()) *
                             Cfg.Pixels;
-    if (sb.ring_records != expected)
-      fail($sformatf("ring holds %0d records for %0d finished and %0d aborted frames, expected %0d",
-                     sb.ring_records, sb.frames.done_frames.size(),
+    if (sb.ring_records + ring_dropped_age != expected)
+      fail($sformatf({"ring holds %0d records and %0d were dropped for age, for %0d finished ",
+                      "and %0d aborted frames, expected %0d"},
+                     sb.ring_records, ring_dropped_age, sb.frames.done_frames.size(),
                      sb.frames.aborted_frames.size(), expected));
   endtask
 
