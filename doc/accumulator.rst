@@ -9,7 +9,7 @@ word back to zero behind it. The accumulator knows nothing about modes. A pixel 
 ``words_per_pixel`` words of four counters (64 in the default and wide builds, 32 in the
 small build), and the ingress decides which counter an event goes to.
 
-The unit is split over four files:
+The unit is split over five files:
 
 .. list-table::
    :header-rows: 1
@@ -21,7 +21,9 @@ The unit is split over four files:
      - Lane merge and bank steering, the port schedule, maintenance, injection, the ECC log
        and counters, the pixel error bits
    * - ``rtl/bmb_accum_bank.sv``
-     - One bank: request queue, read-modify-write pipeline, port arbiter, SRAM
+     - One bank: read-modify-write pipeline, port arbiter, SRAM
+   * - ``rtl/bmb_accum_queue.sv``
+     - The request queue of a bank with its push stage, merge and head register
    * - ``rtl/bmb_accum_scan.sv``
      - Scan engine with its two-group buffer and the clip reports
    * - ``rtl/bmb_accum_clear.sv``
@@ -116,25 +118,47 @@ add up, so the same counter gets +2. Each bank has a 16-entry queue that takes u
 requests per cycle, so two lanes on different words of one bank do not block each other
 while there is room.
 
-A lane's ``inc_ready_o`` depends only on the fill level of its bank's queue. Lane 0
-needs one free entry. Lane 1 needs one free entry, or two when lane 0 targets the same bank
-with a different word. A merged pair needs one entry and is taken or refused as a whole.
+A lane's ``inc_ready_o`` depends only on the fill level of its bank's queue, which counts
+the queue entries and the requests in the bank's push stage (see below). Both are flops.
+Lane 0 needs one free place. Lane 1 needs one free place, or two when lane 0 targets the
+same bank with a different word. A merged pair needs one place and is taken or refused as a
+whole. A request in the push stage enters the queue in the next cycle, and the fill level
+already counted it, so it always finds room.
+
+Push stage
+~~~~~~~~~~
+
+A request taken from the lanes goes into the bank's push stage, one register per lane, and
+enters the queue one cycle later. The queue merge below compares the staged requests
+against the queue, so it starts from flops. We added the stage for timing. Without it, the
+path ran from the read pointer of an ingress lane FIFO through the lane merge and the bank
+hash, the row compare against all 16 entries, the merged increment and the fresh or merge
+decision into the head register in one cycle, and missed 450 MHz by 581 ps (``make
+synth``). Now the lanes only reach the stage registers, and the queue side starts at the
+stage.
+
+The stage empties every cycle, so it never holds two requests for one word. The next
+request of a hot word waits in the stage while the one before it merges into the word's
+entry, and a hot word still takes one entry. An empty queue, or one that holds only its
+head, has no entry a staged request could merge into, so there the new head comes directly
+from the stage without waiting for the compares. Two requests in the stage cost up to one
+cycle of extra latency, and the two places they hold count against the 16 entries.
 
 Queue merge
 ~~~~~~~~~~~
 
-A request whose row already waits in the queue behind the head is added to that entry and
-takes no new one. The head is left out because it may be issued in the same cycle. Each
-counter of an entry has 3 bits, and an entry takes further requests only while every one
-of its counters is at most 5, so no counter of an entry goes above 7. A full entry makes
-the next request for its word open a new entry. Behind the head, a row therefore has at most
-one entry that still takes requests, and a request matches at most one entry.
+A staged request whose row already waits in the queue behind the head is added to that
+entry and takes no new one. The head is left out because it may be issued in the same
+cycle. Each counter of an entry has 3 bits, and an entry takes further requests only while
+every one of its counters is at most 5, so no counter of an entry goes above 7. A full entry
+makes the next request for its word open a new entry. Behind the head, a row therefore has
+at most one entry that still takes requests, and a request matches at most one entry.
 
 This matters for a hot word whose bank also sees other words. Each other word pushes the
 hot word out of the hold stage, so the hot word has to be read again while its requests keep
 arriving at almost one per cycle. Without the merge every such request took an entry of its
 own, the queue filled and ``inc_ready_o`` went low. With the merge, the hot word of the
-retroreflector case never holds more than three entries (``make test-accum``).
+retroreflector case never holds more than two queue entries (``make test-accum``).
 
 A word collects at most four entries in the pipeline (the one that reads it and one merged
 in each of the read, syndrome and correct stages), so its pending increment per counter is
@@ -176,6 +200,13 @@ syndrome or correct stage, the head's increments are added to that stage's pendi
 increments and the head is popped without a read. If the word is in the hold stage, the
 head's increments are added to the held value directly. So a word is in at most one stage
 at a time, and it is read only once while it keeps being hit.
+
+The compares with the syndrome, correct and hold stages are made a cycle ahead. While the
+queue loads its head register, it also compares the new head's row with the rows those
+stages take at the same edge and registers the results. The hold stage's same-cycle add
+therefore starts from flops and does not wait for a row compare. The compare with the read
+stage stays direct, because the row that the read stage takes is only known late in the
+cycle, and it feeds nothing but the pop and a 5-bit pending increment.
 
 The hold stage writes its word back only when another word arrives from the correct stage,
 when ``drain_i`` is set for the word's half, or when a maintenance access targets that row.
@@ -339,7 +370,7 @@ speed uses about three quarters of the port time. Random words rarely meet in a 
 the merge does not help here, and the queue depth has to absorb the bursts. Eight entries
 filled often enough to drop events over a whole phase, which is why the queue has 16. Over a
 whole coarse phase of this traffic, with one scan of the other half or with scans back to
-back, the queue holds at most 10 requests and ``inc_ready_o`` never goes low (``make
+back, the queue and push stage hold at most 11 requests and ``inc_ready_o`` never goes low (``make
 soak-accum``).
 
 Verification

@@ -1,10 +1,9 @@
 // One histogram bank: the request queue, the read-modify-write pipeline and the arbiter of
-// the bank's one SRAM port. A new request for a word that already waits in the queue behind
-// the head adds its increments to that entry, so a hot word takes few entries. A request for
-// a word that is already in flight never reads the SRAM. It merges into the stage that holds
-// the word, so each word sits in at most one stage. The hold stage keeps the newest value of
-// its word and writes it back only when a different word arrives, when its half is drained
-// or when a maintenance access wants it.
+// the bank's one SRAM port. Requests wait in the queue (bmb_accum_queue), where a hot word
+// takes few entries. A request for a word that is already in flight never reads the SRAM.
+// It merges into the stage that holds the word, so each word sits in at most one stage. The
+// hold stage keeps the newest value of its word and writes it back only when a different
+// word arrives, when its half is drained or when a maintenance access wants it.
 module bmb_accum_bank
   import bmb_pkg::*;
 #(
@@ -84,7 +83,6 @@ module bmb_accum_bank
   localparam int unsigned SliceData = hist_slice_data_bits(Cfg);
   localparam int unsigned PadBits = Slices * SliceData;
   localparam int unsigned PhysBits = Slices * MacroWidth;
-  localparam int unsigned PtrBits = clog2(QueueDepth);
   localparam int unsigned PixelIdxBits = pixel_idx_bits(Cfg);
   localparam int unsigned ClipLsb = CountersPerWord * CounterBits;
   // A queue entry takes more requests while each of its counters has room for one more push,
@@ -123,23 +121,6 @@ module bmb_accum_bank
       wide[c] = EntryIncBits'(inc[c]);
     end
     return wide;
-  endfunction
-
-  function automatic entry_inc_t add_entry(entry_inc_t a, entry_inc_t b);
-    entry_inc_t sum;
-    for (int c = 0; c < CountersPerWord; c++) begin
-      sum[c] = a[c] + b[c];
-    end
-    return sum;
-  endfunction
-
-  function automatic logic has_room(entry_inc_t inc);
-    logic room;
-    room = 1'b1;
-    for (int c = 0; c < CountersPerWord; c++) begin
-      room &= inc[c] <= MergeLimit;
-    end
-    return room;
   endfunction
 
   function automatic delta_t widen(entry_inc_t inc);
@@ -202,151 +183,20 @@ module bmb_accum_bank
   endfunction
 
   // Request queue
-  entry_t                                      queue_q       [QueueDepth];
-  logic       [QueueDepth-1:0]                 entry_valid_q;
-  logic       [   PtrBits-1:0]                 read_ptr_q;
-  logic       [   PtrBits-1:0]                 write_ptr_q;
-  logic       [ CountBits-1:0]                 count_q;
-  entry_t                                      head;
-  logic                                        head_valid;
-  logic                                        pop;
-  entry_inc_t [           1:0]                 push_inc;
-  logic       [QueueDepth-1:0]                 mergeable;
-  logic       [           1:0][QueueDepth-1:0] merge_hit;
-  logic       [           1:0]                 fresh;
-  entry_inc_t [QueueDepth-1:0]                 merged_inc;
-  entry_t                                      fresh_first;
-  entry_t                                      fresh_second;
+  entry_t                    head;
+  logic                      head_valid;
+  logic                      pop;
+  entry_t [1:0]              push;
+  logic   [2:0]              head_match;
+  logic   [2:0][RowBits-1:0] next_row;
+  logic   [1:0]              queue_busy;
 
-  assign queue_count_o = count_q;
-
-  // Merge into a waiting entry of the same row. The head is left out because it may be
-  // issued in this cycle, so at most one other entry per row has room and the hits are
-  // one-hot. The two pushes of a cycle are different words and so different rows.
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      push_inc[lane] = widen_push(push_inc_i[lane]);
-    end
-    for (int entry = 0; entry < QueueDepth; entry++) begin
-      mergeable[entry] = entry_valid_q[entry] && (PtrBits'(entry) != read_ptr_q) &&
-          has_room(queue_q[entry].inc);
-      for (int lane = 0; lane < 2; lane++) begin
-        merge_hit[lane][entry] = push_valid_i[lane] && mergeable[entry]
-            && (queue_q[entry].row == push_row_i[lane]);
-      end
-    end
-    for (int lane = 0; lane < 2; lane++) begin
-      fresh[lane] = push_valid_i[lane] && !(|merge_hit[lane]);
+      push[lane].row = push_row_i[lane];
+      push[lane].inc = widen_push(push_inc_i[lane]);
     end
   end
-
-  for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_merge
-    entry_inc_t sum_first;
-    entry_inc_t sum_second;
-
-    assign sum_first  = add_entry(queue_q[entry].inc, push_inc[0]);
-    assign sum_second = add_entry(queue_q[entry].inc, push_inc[1]);
-
-    always_comb begin
-      if (merge_hit[0][entry]) begin
-        merged_inc[entry] = sum_first;
-      end else if (merge_hit[1][entry]) begin
-        merged_inc[entry] = sum_second;
-      end else begin
-        merged_inc[entry] = queue_q[entry].inc;
-      end
-    end
-  end
-
-  // Requests that found no entry take new ones in lane order
-  always_comb begin
-    fresh_first.row  = fresh[0] ? push_row_i[0] : push_row_i[1];
-    fresh_first.inc  = fresh[0] ? push_inc[0] : push_inc[1];
-    fresh_second.row = push_row_i[1];
-    fresh_second.inc = push_inc[1];
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int entry = 0; entry < QueueDepth; entry++) begin
-      queue_q[entry].inc <= merged_inc[entry];
-    end
-    if (|fresh) begin
-      queue_q[write_ptr_q] <= fresh_first;
-    end
-    if (&fresh) begin
-      queue_q[write_ptr_q+PtrBits'(1)] <= fresh_second;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      entry_valid_q <= '0;
-      read_ptr_q <= '0;
-      write_ptr_q <= '0;
-      count_q <= '0;
-    end else begin
-      if (pop) begin
-        entry_valid_q[read_ptr_q] <= 1'b0;
-        read_ptr_q <= read_ptr_q + PtrBits'(1);
-      end
-      if (|fresh) begin
-        entry_valid_q[write_ptr_q] <= 1'b1;
-      end
-      if (&fresh) begin
-        entry_valid_q[write_ptr_q+PtrBits'(1)] <= 1'b1;
-      end
-      write_ptr_q <= write_ptr_q + PtrBits'(fresh[0]) + PtrBits'(fresh[1]);
-      count_q <= count_q + CountBits'(fresh[0]) + CountBits'(fresh[1]) - CountBits'(pop);
-    end
-  end
-
-  // Head register. It holds the entry at the read pointer as it will be after this cycle's
-  // pop, merges and pushes, so the stage compares start from a flop and not from the queue
-  // multiplexer. Both candidates are ready before pop settles.
-  logic   [PtrBits-1:0] next_ptr;
-  entry_t               stay_entry;
-  logic                 stay_valid;
-  entry_t               next_entry;
-  logic                 next_valid;
-  entry_t               head_q;
-  logic                 head_valid_q;
-
-  assign next_ptr = read_ptr_q + PtrBits'(1);
-
-  always_comb begin
-    stay_entry = queue_q[read_ptr_q];
-    stay_valid = entry_valid_q[read_ptr_q];
-    if (|fresh && (write_ptr_q == read_ptr_q)) begin
-      stay_entry = fresh_first;
-      stay_valid = 1'b1;
-    end
-
-    next_entry.row = queue_q[next_ptr].row;
-    next_entry.inc = merged_inc[next_ptr];
-    next_valid = entry_valid_q[next_ptr];
-    if (|fresh && (write_ptr_q == next_ptr)) begin
-      next_entry = fresh_first;
-      next_valid = 1'b1;
-    end else if (&fresh && (write_ptr_q + PtrBits'(1) == next_ptr)) begin
-      next_entry = fresh_second;
-      next_valid = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_valid_q <= 1'b0;
-    end else begin
-      head_valid_q <= pop ? next_valid : stay_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    head_q <= pop ? next_entry : stay_entry;
-  end
-
-  assign head = head_q;
-  assign head_valid = head_valid_q;
 
   // Pipeline stages after the read
   logic                                  read1_valid_q;
@@ -380,21 +230,50 @@ module bmb_accum_bank
   logic   [ RowBits-1:0]                 hold_row_q;
   logic   [DataBits-1:0]                 hold_word_q;
 
-  // Where the head's word is in flight
-  logic                                  match_read1;
-  logic                                  match_syn;
-  logic                                  match_fix;
-  logic                                  match_hold;
-  logic                                  in_flight;
   logic                                  fix_rmw;
 
   assign fix_rmw = fix_valid_q && (fix_kind_q == KindRmw);
+
+  // The queue compares its next head with the rows that the syndrome, correct and hold
+  // stages take at this edge. The hold stage adds a head that matches it in the same cycle,
+  // and its add must not wait for a row compare.
+  assign next_row[0] = read1_row_q;
+  assign next_row[1] = syn_row_q;
+  assign next_row[2] = fix_rmw ? fix_row_q : hold_row_q;
+
+  bmb_accum_queue #(
+      .Cfg       (Cfg),
+      .entry_t   (entry_t),
+      .QueueDepth(QueueDepth),
+      .MergeLimit(int'(MergeLimit)),
+      .IncMax    (EntryIncMax),
+      .Compares  (3)
+  ) u_queue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_valid_i (push_valid_i),
+      .push_i       (push),
+      .fill_o       (queue_count_o),
+      .head_valid_o (head_valid),
+      .head_o       (head),
+      .pop_i        (pop),
+      .compare_row_i(next_row),
+      .head_match_o (head_match),
+      .busy_o       (queue_busy)
+  );
+
+  // Where the head's word is in flight
+  logic match_read1;
+  logic match_syn;
+  logic match_fix;
+  logic match_hold;
+  logic in_flight;
+
   assign match_read1 = head_valid && read1_valid_q && (read1_kind_q == KindRmw)
       && (read1_row_q == head.row);
-  assign match_syn = head_valid && syn_valid_q && (syn_kind_q == KindRmw)
-      && (syn_row_q == head.row);
-  assign match_fix = head_valid && fix_rmw && (fix_row_q == head.row);
-  assign match_hold = head_valid && hold_valid_q && (hold_row_q == head.row);
+  assign match_syn = head_valid && syn_valid_q && (syn_kind_q == KindRmw) && head_match[0];
+  assign match_fix = head_valid && fix_rmw && head_match[1];
+  assign match_hold = head_valid && hold_valid_q && head_match[2];
   assign in_flight = match_read1 || match_syn || match_fix || match_hold;
 
   // Port arbitration
@@ -699,12 +578,7 @@ module bmb_accum_bank
 
   // Outstanding requests per half
   always_comb begin
-    busy_o = '0;
-    for (int entry = 0; entry < QueueDepth; entry++) begin
-      if (entry_valid_q[entry]) begin
-        busy_o[queue_q[entry].row[RowBits-1]] = 1'b1;
-      end
-    end
+    busy_o = queue_busy;
     if (read1_valid_q && (read1_kind_q == KindRmw)) begin
       busy_o[read1_row_q[RowBits-1]] = 1'b1;
     end
@@ -721,51 +595,20 @@ module bmb_accum_bank
 
   // Assertions
 `ifndef SYNTHESIS
-  // Queue bookkeeping
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   CountBits'(push_valid_i[0]) + CountBits'(push_valid_i[1])
-                   <= CountBits'(QueueDepth) - count_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   push_valid_i[1] |-> !(push_valid_i[0] && push_row_i[0] == push_row_i[1]));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == CountBits'($countones(
-      entry_valid_q
-  )));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (count_q != 0) == head_valid);
-
-  // The head register mirrors the queue entry at the read pointer
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   head_valid_q == entry_valid_q[read_ptr_q]);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   head_valid_q |-> head_q == queue_q[read_ptr_q]);
-
-  // Merges: one entry per push, never the head, and no counter of an entry past its limit
   for (genvar lane = 0; lane < 2; lane++) begin : g_push_check
     for (genvar c = 0; c < CountersPerWord; c++) begin : g_counter
       assert property (@(posedge clk_i) disable iff (!rst_ni)
                        push_valid_i[lane] |-> int'(push_inc_i[lane][c]) <= int'(PushIncMax));
     end
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(merge_hit[lane]));
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !merge_hit[lane][read_ptr_q]);
   end
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (merge_hit[0] & merge_hit[1]) == '0);
 
-  for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_entry_check
-    for (genvar c = 0; c < CountersPerWord; c++) begin : g_counter
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       merge_hit[0][entry] |->
-                       int'(queue_q[entry].inc[c]) + int'(push_inc[0][c]) <= int'(EntryIncMax));
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       merge_hit[1][entry] |->
-                       int'(queue_q[entry].inc[c]) + int'(push_inc[1][c]) <= int'(EntryIncMax));
-    end
-
-    // Behind the head, a row has at most one entry with room
-    for (genvar other = entry + 1; other < QueueDepth; other++) begin : g_pair
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       !(mergeable[entry] && mergeable[other]
-                         && queue_q[entry].row == queue_q[other].row));
-    end
-  end
+  // The registered compares of the head agree with the stage rows
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   head_valid |-> head_match[0] == (head.row == syn_row_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   head_valid |-> head_match[1] == (head.row == fix_row_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   head_valid |-> head_match[2] == (head.row == hold_row_q));
 
   // Increments collected in the stages fit the delta field
   function automatic logic fits(delta_t a, entry_inc_t b);

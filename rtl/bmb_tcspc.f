@@ -11,6 +11,7 @@ bmb_window_table.sv
 bmb_loss_counters.sv
 bmb_ingress_lane.sv
 bmb_ingress.sv
+bmb_accum_queue.sv
 bmb_accum_bank.sv
 bmb_accum_scan.sv
 bmb_accum_clear.sv

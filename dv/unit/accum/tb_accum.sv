@@ -356,12 +356,12 @@ module tb_accum
     always @(posedge clk) begin
       int hot_entries;
       if (rst_n) begin
-        merges += $countones(dut.g_bank[bank].u_bank.merge_hit);
+        merges += $countones(dut.g_bank[bank].u_bank.u_queue.merge_hit);
         if (stream_mode == StreamRetro && bank == hot_bank) begin
           hot_entries = 0;
-          foreach (dut.g_bank[bank].u_bank.entry_valid_q[entry]) begin
-            if (dut.g_bank[bank].u_bank.entry_valid_q[entry]
-                && int'(dut.g_bank[bank].u_bank.queue_q[entry].row) == hot_row)
+          foreach (dut.g_bank[bank].u_bank.u_queue.entry_valid_q[entry]) begin
+            if (dut.g_bank[bank].u_bank.u_queue.entry_valid_q[entry]
+                && int'(dut.g_bank[bank].u_bank.u_queue.queue_q[entry].row) == hot_row)
               hot_entries++;
           end
           if (hot_entries > max_hot_entries) max_hot_entries = hot_entries;
