@@ -22,19 +22,36 @@ targets. Synthesis takes about a quarter of an hour, most of it in ABC, and need
    * - File in ``$(BUILD)/synth``
      - Contents
    * - ``synth_report.txt``
-     - Summary: slack, cells and area, slack by unit, the worst paths
+     - Summary: slack, cells and area, cells and area by unit, slack by unit, the worst
+       paths
    * - ``sta/sta_worst10.txt``
      - The ten worst paths in full, with fanout, load and slew
    * - ``sta/sta_summary.txt``
      - Start point, end point and slack of the worst path to every endpoint
    * - ``flow/results/asap7/bmb_tcspc/base/1_2_yosys.v``
      - Netlist
-   * - ``flow.log``, ``sta/sta.log``
-     - Logs of the flow and of OpenSTA
+   * - ``flow_hier/reports/asap7/bmb_tcspc/base/synth_stat.txt``
+     - Cells and area of every module from the run that keeps the hierarchy
+   * - ``flow.log``, ``flow_hier.log``, ``sta/sta.log``
+     - Logs of the two flow runs and of OpenSTA
+
+``make synth`` runs the flow twice, side by side. The first run flattens the design as
+usual, and its netlist is the one that is timed and whose totals are reported. A flat
+netlist no longer tells which unit a gate came from, so the second run sets
+``SYNTH_HIERARCHICAL=1`` and keeps the hierarchy, and its own ``stat`` gives the cells and
+area of each module. The yosys-slang front end names every elaborated module after its one
+instance (``bmb_accum_bank$bmb_tcspc.u_accum.g_bank[0].u_bank``), so the report adds up the
+modules at and below each unit's instance path. The flow's ``SYNTH_MINIMUM_KEEP_SIZE`` of
+1,000 NAND2 equivalents flattens small modules into their parents, which keeps their cells
+inside the same unit. The second run is only counted and never timed. Because no logic is
+optimized across the kept boundaries, its totals differ slightly from the flat run, and the
+report prints both. The two runs take two cores.
 
 The target fails when the flow fails, when OpenSTA reports an error or a warning or stops
-early, and when a report section is missing or has a line that cannot be parsed. Negative
-slack does not fail it. The report then says ``VIOLATED`` and lists the failing paths, so a
+early, and when a report section is missing or has a line that cannot be parsed. The cells
+by unit must account for every cell of the hierarchical run, every unit and each of the
+eight banks must have cells, and both runs must hold the same macros. Negative slack does
+not fail it. The report then says ``VIOLATED`` and lists the failing paths, so a
 timing miss is a result to read and not a broken build.
 
 The pieces are ``syn/config.mk`` (flow settings), ``syn/bmb_tcspc.sdc`` (constraints),
@@ -190,18 +207,28 @@ cells, so the merge compare must be pipelined. The worst path into each other un
 Timing fixes in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Two paths are shaped for 450 MHz. In their plain form they miss it, and the structure
+Three paths are shaped for 450 MHz. In their plain form they miss it, and the structure
 below leaves everything seen at the ports as it is.
+
+The accumulator's bank queue merges a request into a waiting entry of the same row. Done in
+the cycle the request arrives, the path ran from the read pointer of an ingress lane FIFO
+through the lane merge, the bank hash, the row compare against all 16 entries and the merged
+increment into the queue head register, and missed 450 MHz by 581 ps. Each bank now
+registers its two requests in a push stage and compares the staged requests with the queue
+in the next cycle. The fill level that ``inc_ready_o`` is made from counts the staged
+requests, so it is still a function of flops. See the Push stage section of the accumulator
+document.
 
 The accumulator's hold stage must add an increment to its word in the cycle the increment
 arrives, because it absorbs back-to-back requests for the same word. The path goes from the
-queue head through the row compares against every pipeline stage, the merge of pending
-increments and the saturating add. Each bank keeps its queue head in a register, loaded
-with the entry that will be at the read pointer after this cycle's pop, merges and pushes,
-so the compares start from a flop and not from the queue. The
-saturating add finds a counter's overflow from its headroom (the inverted count) and the
-short delta, and adds the overflow to the clip count with a carry select. So the late delta
-never runs through a counter's carry chain and the 22-bit clip adder in series.
+queue head through the merge of pending increments and the saturating add. Each bank keeps
+its queue head in a register, loaded with the entry that will be at the read pointer after
+this cycle's pop, merges and pushes, and registers the row compares of that entry against
+the syndrome, correct and hold stages along with it, so neither the compares nor the queue
+are in this path. The saturating add finds a counter's overflow from its headroom (the
+inverted count) and the short delta, and adds the overflow to the clip count with a carry
+select. So the late delta never runs through a counter's carry chain and the 22-bit clip
+adder in series.
 
 The register unit checks a write to a shot count against the sum of all three counts. Each
 of the three sums is formed with the written value in its place, and the address decode

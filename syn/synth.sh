@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Synthesizes the default build of bmb_tcspc for ASAP7 with the OpenROAD flow and times the
-# netlist at the slow corner in OpenSTA. Usage: syn/synth.sh RTL_FOLDER OUT_FOLDER
+# flat netlist at the slow corner in OpenSTA. Usage: syn/synth.sh RTL_FOLDER OUT_FOLDER
 set -euo pipefail
 
 rtl=$(cd "${1:?RTL folder}" && pwd)
@@ -26,14 +26,29 @@ flow=(make -f "$FLOW_HOME/Makefile" --no-print-directory DESIGN_CONFIG="$here/co
 results=$out/flow/results/asap7/bmb_tcspc/base
 reports=$out/flow/reports/asap7/bmb_tcspc/base
 
-# Synthesis, from scratch every time
-echo "synth: Yosys through the OpenROAD flow, log $out/flow.log"
+# The flat netlist has no units left in it, so cells by unit come from a second run that
+# keeps the hierarchy. It is only counted, never timed.
+flow_hier=(make -f "$FLOW_HOME/Makefile" --no-print-directory DESIGN_CONFIG="$here/config.mk"
+           WORK_HOME="$out/flow_hier" BMB_RTL="$rtl" SYNTH_HIERARCHICAL=1)
+reports_hier=$out/flow_hier/reports/asap7/bmb_tcspc/base
+
+# Both syntheses from scratch every time, side by side
+echo "synth: Yosys through the OpenROAD flow, logs $out/flow.log and $out/flow_hier.log"
 "${flow[@]}" clean_synth > "$out/flow_clean.log" 2>&1 || fail "clean_synth, log $out/flow_clean.log"
+"${flow_hier[@]}" clean_synth > "$out/flow_hier_clean.log" 2>&1 \
+  || fail "clean_synth, log $out/flow_hier_clean.log"
+"${flow_hier[@]}" synth > "$out/flow_hier.log" 2>&1 &
+hier_pid=$!
 if ! "${flow[@]}" synth > "$out/flow.log" 2>&1; then
+  kill "$hier_pid" 2> /dev/null || true
   tail -n 40 "$out/flow.log"
   fail "flow synthesis, log $out/flow.log"
 fi
-for file in "$results/1_2_yosys.v" "$reports/synth_stat.txt"; do
+if ! wait "$hier_pid"; then
+  tail -n 40 "$out/flow_hier.log"
+  fail "hierarchical flow synthesis, log $out/flow_hier.log"
+fi
+for file in "$results/1_2_yosys.v" "$reports/synth_stat.txt" "$reports_hier/synth_stat.txt"; do
   [ -s "$file" ] || fail "flow output $file missing"
 done
 
@@ -65,6 +80,7 @@ if grep -nE '^(Error|Warning)' "$out/sta/sta.log"; then
 fi
 
 # Summary
-python3 "$here/synth_report.py" --stat "$reports/synth_stat.txt" --sta "$out/sta" \
-  "${macro_args[@]}" --out "$out/synth_report.txt" || fail "report"
+python3 "$here/synth_report.py" --stat "$reports/synth_stat.txt" \
+  --unit-stat "$reports_hier/synth_stat.txt" --sta "$out/sta" "${macro_args[@]}" \
+  --out "$out/synth_report.txt" || fail "report"
 echo "synth: report $out/synth_report.txt"

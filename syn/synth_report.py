@@ -17,6 +17,9 @@ UNITS = {
     "u_regs": "bmb_regs",
 }
 TOP_GROUP = "bmb_tcspc (ports, reset synchronizer)"
+# Banks of the accumulator in the default build, listed under it
+BANKS = 8
+BANK_PATH = "u_accum.g_bank[{}].u_bank"
 MACRO_PATTERN = re.compile(r"^fakeram7_\w+$")
 WORST_PATHS = 10
 
@@ -110,9 +113,121 @@ def parse_stat(path):
     return cells, area
 
 
+def parse_unit_stat(path):
+    """Yosys stat -liberty of the hierarchical run: local cells and area of every module.
+
+    slang names each elaborated module after its one instance (bmb_accum$bmb_tcspc.u_accum),
+    so a module stands for exactly one instance path.
+    """
+    number = r"\d+(?:\.\d+)?(?:[eE][-+]?\d+)?"
+    header = re.compile(r"=== (.+?) ===")
+    modules = {}
+    hierarchy_total = None
+    name = None
+    in_cells = False
+    in_hierarchy = False
+    for line in read_text(path).splitlines():
+        match = header.fullmatch(line.strip())
+        if match:
+            in_cells = False
+            name = match.group(1).lstrip("\\")
+            in_hierarchy = name == "design hierarchy"
+            if not in_hierarchy:
+                if name in modules:
+                    raise ReportError(f"{path.name}: module {name} twice")
+                modules[name] = {"cells": {}, "area": None, "total": None, "submodules": 0}
+            continue
+        if name is None:
+            continue
+        if in_hierarchy:
+            match = re.fullmatch(rf"\s+(\d+)\s+{number}\s+cells", line)
+            if match:
+                hierarchy_total = int(match.group(1))
+            continue
+        module = modules[name]
+        match = re.fullmatch(rf"\s+(\d+)\s+{number}\s+cells", line)
+        if match:
+            module["total"] = int(match.group(1))
+            in_cells = True
+            continue
+        if in_cells:
+            cell = re.fullmatch(rf"\s+(\d+)\s+{number}\s+(\S+)", line)
+            if cell:
+                module["cells"][cell.group(2)] = int(cell.group(1))
+                continue
+            in_cells = False
+        match = re.fullmatch(r"\s+(\d+)\s+-\s+submodules", line)
+        if match:
+            module["submodules"] = int(match.group(1))
+            continue
+        match = re.search(rf"Chip area for module '\\?(\S+)':\s+({number})", line)
+        if match:
+            if match.group(1) != name:
+                raise ReportError(f"{path.name}: area of {match.group(1)} in section {name}")
+            module["area"] = float(match.group(2))
+    if not modules:
+        raise ReportError(f"{path.name}: no module sections")
+    if hierarchy_total is None:
+        raise ReportError(f"{path.name}: no cell total in the design hierarchy")
+    for name, module in modules.items():
+        if module["area"] is None:
+            raise ReportError(f"{path.name}: no chip area of module {name}")
+        if module["total"] is None:
+            # A module with no cells of its own must still hold submodules
+            if module["submodules"] == 0:
+                raise ReportError(f"{path.name}: module {name} has neither cells nor submodules")
+            module["total"] = 0
+        if sum(module["cells"].values()) != module["total"]:
+            raise ReportError(f"{path.name}: cell types of {name} do not add up")
+    local_sum = sum(module["total"] for module in modules.values())
+    if local_sum != hierarchy_total:
+        raise ReportError(f"{path.name}: modules add up to {local_sum} cells, the hierarchy to "
+                          f"{hierarchy_total}")
+    return modules
+
+
+def instance_path(module_name):
+    """Instance path below bmb_tcspc of a module named after its instance."""
+    if module_name == "bmb_tcspc":
+        return ""
+    if module_name.startswith("fakeram7_"):
+        return None
+    match = re.fullmatch(r"[^$]+\$bmb_tcspc\.(\S+)", module_name)
+    if not match:
+        raise ReportError(f"module {module_name} is not named after an instance of bmb_tcspc")
+    return match.group(1)
+
+
+def unit_cells(modules, units, macro_area):
+    """Standard cells, macros and area of each instance path, with everything below it."""
+    rows = {unit: {"cells": 0, "macros": 0, "area": 0.0, "modules": 0} for unit in units}
+    rows[TOP_GROUP] = {"cells": 0, "macros": 0, "area": 0.0, "modules": 0}
+    for name, module in modules.items():
+        path = instance_path(name)
+        if path is None:
+            continue
+        owners = [unit for unit in units if path == unit or path.startswith(unit + ".")]
+        targets = owners if owners else [TOP_GROUP]
+        macros = sum(count for cell, count in module["cells"].items() if MACRO_PATTERN.match(cell))
+        for cell in module["cells"]:
+            if MACRO_PATTERN.match(cell) and cell not in macro_area:
+                raise ReportError(f"no Liberty area for macro {cell}")
+        for target in targets:
+            rows[target]["cells"] += module["total"] - macros
+            rows[target]["macros"] += macros
+            rows[target]["area"] += module["area"]
+            rows[target]["modules"] += 1
+    for unit, row in rows.items():
+        if row["modules"] == 0 or row["cells"] == 0:
+            raise ReportError(f"hierarchical statistics: no cells for {unit}")
+    return rows
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--stat", required=True, type=Path, help="Yosys stat report")
+    parser.add_argument("--unit-stat", required=True, type=Path,
+                        help="Yosys stat report of the run that keeps the hierarchy")
     parser.add_argument("--sta", required=True, type=Path, help="folder of the OpenSTA reports")
     parser.add_argument("--macro-area", action="append", default=[],
                         help="NAME=AREA of an SRAM macro, from its Liberty file")
@@ -131,6 +246,12 @@ def main():
         paths = parse_summary(args.sta / "sta_summary.txt")
         read_text(args.sta / "sta_worst10.txt")
         cells, area = parse_stat(args.stat)
+        unit_paths = list(UNITS) + [BANK_PATH.format(bank) for bank in range(BANKS)]
+        unit_rows = unit_cells(parse_unit_stat(args.unit_stat), unit_paths, macro_area)
+        hier_macros = sum(unit_rows[unit]["macros"] for unit in list(UNITS) + [TOP_GROUP])
+        flat_macros = sum(count for name, count in cells.items() if MACRO_PATTERN.match(name))
+        if hier_macros != flat_macros:
+            raise ReportError(f"{hier_macros} macros in the hierarchical run, {flat_macros} flat")
 
         # The summary and the totals must agree, to a rounding step per failing endpoint
         summary_wns = min(slack for _, _, slack in paths)
@@ -190,6 +311,30 @@ def main():
         f"  SRAM macros            {macro_count:10d}   {macro_total:12.1f} um^2",
         *macro_lines,
         f"  total                  {total_cells:10d}   {area:12.1f} um^2",
+        "",
+        "Cells and area by unit (hierarchical run, see doc/synthesis.rst)",
+        f"  {'instance':<40} {'module':<16} {'cells':>9} {'macros':>6} {'area um^2':>12}",
+    ]
+    hier_cells = 0
+    hier_area = 0.0
+    for unit in list(UNITS) + [TOP_GROUP]:
+        row = unit_rows[unit]
+        hier_cells += row["cells"]
+        hier_area += row["area"]
+        module = UNITS.get(unit, "")
+        lines.append(f"  {unit:<40} {module:<16} {row['cells']:>9} {row['macros']:>6} "
+                     f"{row['area']:>12.1f}")
+        if unit == "u_accum":
+            for bank in range(BANKS):
+                path = BANK_PATH.format(bank)
+                row = unit_rows[path]
+                lines.append(f"    {path:<38} {'bmb_accum_bank':<16} {row['cells']:>9} "
+                             f"{row['macros']:>6} {row['area']:>12.1f}")
+    lines += [
+        f"  {'total of the hierarchical run':<40} {'':<16} {hier_cells:>9} {hier_macros:>6} "
+        f"{hier_area:>12.1f}",
+        f"  {'total of the flat run (above)':<40} {'':<16} {std_cells:>9} {macro_count:>6} "
+        f"{area:>12.1f}",
         "",
         "Setup by unit (endpoint in the unit)",
         f"  {'unit':<40} {'endpoints':>9} {'failing':>8} {'worst ps':>9} {'TNS ps':>10}",
