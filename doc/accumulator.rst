@@ -133,9 +133,10 @@ enters the queue one cycle later. The queue merge below compares the staged requ
 against the queue, so it starts from flops. We added the stage for timing. Without it, the
 path ran from the read pointer of an ingress lane FIFO through the lane merge and the bank
 hash, the row compare against all 16 entries, the merged increment and the fresh or merge
-decision into the head register in one cycle, and missed 450 MHz by 581 ps (``make
-synth``). Now the lanes only reach the stage registers, and the queue side starts at the
-stage.
+decision into the head register in one cycle, and missed 450 MHz by 581 ps. Now the lanes
+only reach the stage registers, and the queue side starts at the stage. Every path into the
+queue has at least 830 ps of slack, and the accumulator's worst path is the hold stage's
+add with 200 ps (``make synth``, before placement).
 
 The stage empties every cycle, so it never holds two requests for one word. The next
 request of a hot word waits in the stage while the one before it merges into the word's
@@ -370,8 +371,8 @@ speed uses about three quarters of the port time. Random words rarely meet in a 
 the merge does not help here, and the queue depth has to absorb the bursts. Eight entries
 filled often enough to drop events over a whole phase, which is why the queue has 16. Over a
 whole coarse phase of this traffic, with one scan of the other half or with scans back to
-back, the queue and push stage hold at most 11 requests and ``inc_ready_o`` never goes low (``make
-soak-accum``).
+back, the queue and push stage hold at most 11 requests and ``inc_ready_o`` never goes low
+(``make soak-accum``).
 
 Verification
 ------------

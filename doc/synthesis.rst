@@ -142,19 +142,19 @@ Measured with ``make synth`` on the default build, slow corner, on the RTL of th
      - Value
      - Unit
    * - Worst setup slack
-     - -581.3
+     - 56.5
      - ps
    * - Total negative slack
-     - -460,471.3
+     - 0.0
      - ps
    * - Failing endpoints
-     - 1,632 of 41,394
+     - 0 of 41,706
      -
    * - Standard cells
-     - 315,693
+     - 316,949
      -
    * - Standard cell area
-     - 40,654.4
+     - 40,901.2
      - µm²
    * - SRAM macros (``fakeram7_2048x39``)
      - 24
@@ -163,14 +163,17 @@ Measured with ``make synth`` on the default build, slow corner, on the RTL of th
      - 80,492.6
      - µm²
    * - Total area
-     - 121,147.0
+     - 121,393.8
      - µm²
 
-450 MHz is missed. Every failing endpoint is in the accumulator's bank queues. The paths start
-at the read pointer of an ingress lane FIFO and run through the bank's new same-row merge
-(a row compare against every queued entry and the merged increment) into the queue head
-register. Before that merge was added, the same flow gave +69.0 ps worst slack with 295,888
-cells, so the merge compare must be pipelined. The worst path into each other unit:
+450 MHz is met before placement. The worst path is in the register unit, from ``paddr_i``
+through the address decode and the shot-count sum checks to ``error_q``, and starts with the
+input delay of 667 ps. It had 282.5 ps in the release before. The register RTL has not
+changed since, so the difference comes from how ABC mapped the whole netlist. It is the
+register unit's path to fix if placement costs more than its margin. The accumulator's worst path is now the hold stage's add (200.1 ps). The bank
+queue paths that missed by 581.3 ps before the push stage now have at least 830.6 ps, and a
+lane FIFO of the ingress reaches a push stage with 933.9 ps to spare. The worst path into
+each unit:
 
 .. list-table::
    :header-rows: 1
@@ -179,30 +182,80 @@ cells, so the merge compare must be pipelined. The worst path into each other un
    * - Unit
      - Slack (ps)
      - Worst path
-   * - ``bmb_accum``
-     - -581.3
-     - Read pointer of a lane FIFO in the ingress to the head register of a bank
    * - ``bmb_regs``
-     - 282.5
+     - 56.5
      - ``paddr_i`` to ``error_q`` (write checks)
+   * - ``bmb_accum``
+     - 200.1
+     - ``fix_valid_q`` of a bank to its ``hold_word_q`` (the saturating add)
    * - ``bmb_peak``
-     - 330.2
+     - 335.1
      - ``taps_q`` to ``tap_square_sum_q``
    * - ``bmb_ingress``
-     - 363.0
+     - 353.6
      - ``slot_pixel`` to ``count_q`` in the loss counters
    * - ``bmb_fine``
-     - 485.0
+     - 417.9
      - ``st_count_q`` to ``buf_peak_count_q``
    * - ``bmb_result``
-     - 536.6
+     - 452.4
      - ``res_o`` of the fine estimator to ``in_record_q``
    * - ``bmb_seq``
-     - 576.5
+     - 497.4
      - ``frame_end_q`` to ``degraded_frames_q``
    * - Top-level ports
-     - 1314.7
+     - 1303.8
      - ``count_o`` of the interrupt queue to ``irq_o``
+
+Cells and area of each unit come from the run that keeps the hierarchy (see Running it).
+The area includes the macros, so the accumulator and its banks carry the 24 SRAM macros.
+That run has 344,229 standard cells in total against 316,949 in the flat run, because no
+logic is optimized across the kept module boundaries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 15 25
+
+   * - Instance
+     - Standard cells
+     - Macros
+     - Area (µm²)
+   * - ``u_ingress``
+     - 87,955
+     - 0
+     - 10,531.7
+   * - ``u_accum``
+     - 90,227
+     - 24
+     - 92,580.7
+   * - ``u_accum.g_bank[0..7].u_bank``, each
+     - 9,005 to 9,528
+     - 3
+     - 11,278.6 to 11,337.0
+   * - ``u_peak``
+     - 31,970
+     - 0
+     - 3,737.8
+   * - ``u_fine``
+     - 68,565
+     - 0
+     - 9,222.0
+   * - ``u_seq``
+     - 3,685
+     - 0
+     - 516.6
+   * - ``u_result``
+     - 37,222
+     - 0
+     - 5,242.3
+   * - ``u_regs``
+     - 24,591
+     - 0
+     - 3,177.8
+   * - ``bmb_tcspc`` (ports, reset synchronizer)
+     - 14
+     - 0
+     - 1.6
 
 Timing fixes in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~

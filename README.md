@@ -88,14 +88,14 @@ target that measured it.
 
 | Target (requirement) | Measured | Make target |
 |---|---|---|
-| No event lost at two events every cycle through a full 400-shot coarse phase | 0 dropped of 900,000 for uniform, one bin, every pixel in one bin, one pixel over all bins, strides 1 to 64, periodic, sunlight and retroreflector (670,530 counted clips) | `make test-top-throughput` |
+| No event lost at two events every cycle through a full 400-shot coarse phase | 0 dropped of 900,000 for uniform, one bin, every pixel in one bin, one pixel over all bins, strides 1 to 64, periodic, sunlight and retroreflector (670,695 counted clips) | `make test-top-throughput` |
 | Coarse-to-fine turnaround for 128 pixels at most 16,384 cycles | 8,226 cycles | `make test-top-turnaround` |
 | Range within 2 mm of the NumPy model on 10,000 single-target pixels | worst 0.573 mm over 10,112 pixels (12,635 returns) | `make test-fine` |
 | Range of full-block frames against the NumPy model | worst 0.536 mm over 280 pixels | `make test-top-model` |
 | Accepted events equal histogram counts plus counted losses, per pixel | exact in every top-level test, including 2,844,000 events into one fine bin (2,695,905 clipped) | `make test-top-clip_fine` and the other top-level tests |
 | Histogram scan | 8,198 cycles for 8,192 words; clear of one half 1,025 cycles | `make test-accum` |
 | Every single-bit SRAM error corrected, double-bit and stuck address bits flagged | every used bit position of a word corrected; double-bit errors and 33 stuck address bits over the three macro columns flagged | `make test-accum`, `make test-top-ecc` |
-| 450 MHz in ASAP7 (slow corner, before placement) | missed: worst setup slack -581.3 ps, 1,632 failing endpoints, all in the accumulator bank queues; 315,693 cells, 121,147 um^2 with 24 macros | `make synth` |
+| 450 MHz in ASAP7 (slow corner, before placement) | met: worst setup slack +56.5 ps (register unit), accumulator +200.1 ps, no failing endpoint; 316,949 cells, 121,394 um^2 with 24 macros; cells and area of every unit in the report | `make synth` |
 
 The accuracy comparison accepts a record that matches the model with the ambient moved by
 one background step where the floored fixed-point background falls on the other side of a
@@ -108,7 +108,7 @@ decision (see the fine estimator's Testbench files section). The range must stil
   fails for this reason and is listed as a known failure, so it does not fail `make test`.
 - A stream constructed to put two distinct words per cycle into one histogram bank loses
   events, because a one-port bank cannot serve four accesses per cycle. Every loss is
-  counted, so the per-pixel invariant holds (675,992 of 900,000 dropped in
+  counted, so the per-pixel invariant holds (675,993 of 900,000 dropped in
   `make test-top-throughput`). Lifting it would need a private one-read-one-write copy per
   lane, four times the SRAM.
 - Not built yet: the last-good table with its freshness readout and snapshot, the wrap
@@ -118,10 +118,10 @@ decision (see the fine estimator's Testbench files section). The range must stil
 - Not tested at the top level yet: disable in each phase with the tail, the ECC injection
   campaign over every pixel and frame, the maintenance and injection registers, ring
   re-enable with bursts outstanding.
-- 450 MHz is missed by 581 ps before placement. Every failing path runs from an ingress
-  lane FIFO through the new same-row merge of an accumulator bank queue into its head
-  register. The design met 450 MHz with +69 ps slack before that merge was added to stop
-  the retroreflector stream from dropping events, so the merge compare must be pipelined.
+- 450 MHz is met before placement with little margin for the wire delay that placement will
+  add. The worst path is in the register unit (`paddr_i` to the write-check flag, +56.5 ps).
+  It had +282.5 ps in the release before with the same register RTL, so the mapping of the
+  whole netlist moved it.
 - Not run yet: `make coverage`, `make formal` and `make pnr` (no layout). `make synth` is
   synthesis and static timing before placement, with an ideal clock and no wire
   parasitics, at the slow corner only.
