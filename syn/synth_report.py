@@ -121,12 +121,25 @@ def parse_unit_stat(path):
     """
     number = r"\d+(?:\.\d+)?(?:[eE][-+]?\d+)?"
     header = re.compile(r"=== (.+?) ===")
+    # Every line must have one of these shapes: the log lines ahead of the first section,
+    # the column legend, a count row and the area lines
+    preamble = re.compile(r"Found gzip magic in file .*|\d+\. Printing statistics\.")
+    legend = re.compile(r"\s*(?:\+-+|\|).*")
+    row = re.compile(rf"\s+(?:\d+|-)\s+(?:{number}|-)\s+\S.*")
+    area_line = re.compile(r"\s+(?:Chip area for (?:top )?module .*|of which used for sequential .*)")
     modules = {}
     hierarchy_total = None
     name = None
     in_cells = False
     in_hierarchy = False
     for line in read_text(path).splitlines():
+        if not line.strip():
+            continue
+        if name is None and preamble.fullmatch(line.strip()):
+            continue
+        if not (header.fullmatch(line.strip()) or legend.fullmatch(line) or row.fullmatch(line)
+                or area_line.fullmatch(line)):
+            raise ReportError(f"{path.name}: unparsed line '{line.strip()}'")
         match = header.fullmatch(line.strip())
         if match:
             in_cells = False
