@@ -12,8 +12,10 @@ Running it
 ``make synth`` needs the OpenROAD flow, with ``FLOW_HOME`` set to its ``flow`` folder, and
 ``yosys``, ``openroad``, ``sta`` and ``python3`` on the path. Every run synthesizes from
 scratch into ``$(BUILD)/synth``. ``RTL`` can point at another RTL folder, as for the other
-targets. Synthesis takes about a quarter of an hour, most of it in ABC, and needs a little over
-1 GB of memory. The timing run takes under a minute.
+targets. The flat synthesis alone takes about a quarter of an hour, most of it in ABC, and
+needs a little over 1 GB of memory. With the hierarchical run beside it (see below), the
+whole target took 39 minutes on a shared eight-core machine. The timing run takes under a
+minute.
 
 .. list-table::
    :header-rows: 1
