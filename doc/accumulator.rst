@@ -142,8 +142,9 @@ The stage empties every cycle, so it never holds two requests for one word. The 
 request of a hot word waits in the stage while the one before it merges into the word's
 entry, and a hot word still takes one entry. An empty queue, or one that holds only its
 head, has no entry a staged request could merge into, so there the new head comes directly
-from the stage without waiting for the compares. Two requests in the stage cost up to one
-cycle of extra latency, and the two places they hold count against the 16 entries.
+from the stage without waiting for the compares. Every request spends one more cycle on
+its way to the queue, and the up to two places held in the stage count against the 16
+entries.
 
 Queue merge
 ~~~~~~~~~~~
