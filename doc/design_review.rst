@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before any design work by reviewers who had only the requirements
 and the plan. They worked concrete cases through it and reported the faults they could
 show. A second reading of the plan against the requirements found six more cases (R11 to
-R16). Each row gives the failing case, its severity, the fix now in the design (or the
+R16). Building the integrity layer and the last-good table changed the architecture again,
+and the cases that forced those changes are R17 to R22. Each row gives the failing case, its severity, the fix now in the design (or the
 reason for none) and the test that covers it. A test named here has been run on the
 current design. A row whose test does not exist yet says so.
 
@@ -30,8 +31,8 @@ current design. A row whose test does not exist yet says so.
      - The wrap sweep undoes its own stale mark two sweeps later, and marking at exactly
        half the wrap leaves no margin for the sweep's duration.
      - critical
-     - The sweep marks only clean entries, never touches a marked or corrupt one, and marks
-       at a quarter wrap (16,384 ticks).
+     - The sweep marks at a quarter wrap (16,384 ticks) and marks by setting a stale
+       flip-flop (R11), which only an update of the entry clears, so a mark is never undone.
      - ``make test-top-sweep_stale``, passes: an unrefreshed entry read STALE at every read
        after its first STALE through five sweeps at ``TS_PRESCALE`` 0 and one more at 15, an
        entry refreshed every frame never read STALE, ``SWEEPS`` and ``SWEEP_MARKED`` as the
@@ -66,7 +67,8 @@ current design. A row whose test does not exist yet says so.
      - A stuck row bit in the last-good table returns pixel 4's record for pixel 5 as good,
        and a single flipped bit reads CORRUPT.
      - critical
-     - Each table entry carries a SECDED code with the pixel index folded in.
+     - Each macro column of a table entry carries a SECDED code with the pixel index folded
+       in, as in the histogram banks (R12).
      - ``make test-top-table_inject``, passes: every single-bit fault corrected, every
        pair of stored bits and every stuck row address bit in each of the three macro columns
        read CORRUPT, no wrong record read as good
@@ -144,3 +146,53 @@ current design. A row whose test does not exist yet says so.
      - major
      - An event queues a vector when its bit is clear or is being cleared in that cycle.
      - ``make test-top-irq_clear``
+   * - R17
+     - The host reads a last-good entry as four 32-bit words. A record's bits can take every
+       32-bit value, so no STALE, CORRUPT or EMPTY word can be told apart from data.
+     - critical
+     - A readout word carries 31 data bits with bit 31 clear, and an error word has bit 31
+       set. The four words hold the record without its PIXEL field (121 bits), which the
+       address already gives.
+     - ``make test-top-snapshot`` and ``make test-top-table_inject``
+   * - R18
+     - Ring slots are given out when a record leaves the queue, and a record waits up to
+       4,096 cycles in the staging buffer. A record that ages past its limit there cannot be
+       dropped without leaving a hole in the ring, so it is sent.
+     - critical
+     - Slots are given out at commit, when a record moves into a burst. The age check is made
+       there, a dropped record takes no slot, and the burst's AW follows within 32 cycles.
+     - ``make test-top-age_long`` (age checked on every W beat) and ``make test-result``
+   * - R19
+     - A burst's write response never comes. The ring writer waits for it forever, and
+       re-enabling the ring waits for the outstanding bursts too, so the ring stays dead.
+     - major
+     - A response watchdog (``WATCHDOG`` cycles after the burst's last W beat) halts the
+       ring with cause timeout, logs the burst's address and forgets the outstanding bursts.
+       Late responses are counted as owed and ignored.
+     - ``make test-result``; the top-level ring error test is listed under R1's neighbours
+       in the test plan
+   * - R20
+     - A frame aborts while the fine estimator still works on the frame before it, and a
+       second abort follows before the first aborted frame's records are out. There is
+       nowhere to keep the aborted frames, so their records are lost.
+     - major
+     - The sequencer keeps aborted frames in a four-entry queue and hands each to the fine
+       estimator when it is free. A new frame starts only while the queue has room.
+     - ``make test-top-abort_close`` (three aborted frames queued at once)
+   * - R21
+     - The wrap sweep holds the table port for about 130 cycles while the estimator puts out
+       deadline records at one per cycle. Table updates have nowhere to wait.
+     - major
+     - A four-record update queue, and ``res_ready_o`` low for at most ``Cfg.Pixels + 8``
+       cycles once per sweep, never because of AXI backpressure.
+     - ``make test-result`` (asserted bound) and ``make test-top-sweep_stale``
+   * - R22
+     - The same-row merge of a bank queue compares two new requests against all 16 entries
+       in the cycle they arrive, behind the lane FIFO and the bank hash. The path misses
+       450 MHz by 581 ps.
+     - major
+     - Each bank registers its two pushes in a push stage and compares them with the queue
+       one cycle later. The fill level counts the stage, so ``inc_ready_o`` stays a function
+       of flops and nothing is lost.
+     - ``make synth`` (every path into the queue +830 ps), ``make test-top-throughput``
+       (zero losses for every named stream) and ``make test-accum``
