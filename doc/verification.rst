@@ -257,6 +257,10 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        self-test refused while enabled or in a frame, a storm, the full queue and LOST, a
        vector 0 to 3 cycles before a pop on a full queue
      - :doc:`registers`
+   * - ``test-top-small-registers``
+     - The same in the small build, where the entry after the last of ``LG`` and ``WINDOW``
+       is unmapped, so their index range is checked too
+     - :doc:`registers`
    * - ``test-top-registers_header``
      - Every register of ``sw/bmb_tcspc_regs.h`` (addresses through ``dv/tb/bmb_tb_header.c``
        and DPI-C) at the same address and stride as the testbench map, read at the header's
