@@ -33,8 +33,8 @@ The unit is split into modules:
      - event status, pending vectors and the 16-entry queue
 
 Every transfer is decoded in its setup phase. The read data, the error flag and the write
-target are registered there, so the access phase only drives flops. A read returns the
-value the register had in the setup phase.
+target are registered there, so the access phase only drives flops, except for the answer
+of an ``LG`` read. A read returns the value the register had in the setup phase.
 
 Bus behaviour
 -------------
@@ -45,12 +45,13 @@ exceptions:
 * A read of ``LOSS`` or ``CONTEXT`` takes one wait state. The pixel index goes to the
   ingress or the fine estimator from the setup phase on, and the entry arrives one cycle
   later.
-* A read of ``LG`` waits for the result store. Its request reaches the table port in the
-  cycle after the first access cycle, and ``PREADY`` is high in the cycle after the answer.
-  Word 0 waits for the table SRAM, at most 300 cycles because the wrap sweep goes first.
-  Words 1 to 3 come from the result store's snapshot after a few cycles. The port is shared
-  with the self-test, so a read that meets a self-test request waits for that request to be
-  answered first.
+* A read of ``LG`` is answered by the result store. Its request goes to the table port in
+  the setup phase, and the transfer ends in the cycle the answer arrives, which drives
+  ``PRDATA`` directly. Words 1 to 3 come from the result store's snapshot in the next cycle,
+  so they take no wait state. Word 0 waits for the table SRAM, at most 300 cycles because
+  the wrap sweep goes first. The port is shared with the self-test, so a read that meets an
+  open self-test request waits for it to be answered, and only then is its own request
+  sent. This is the one case in which words 1 to 3 take wait states.
 
 While the block is in reset ``PREADY`` is low.
 
@@ -376,8 +377,8 @@ Side effects:
   only (:doc:`accumulator`, Maintenance port). They change neither ``ECC_CORRECTED``,
   ``ECC_UNCORRECTABLE`` nor the error log, and raise no ECC event.
 * The corrupt table entry is counted in ``TABLE_UNCORRECTABLE`` and raises TABLE_ERROR when
-  step 7 reads it, as any table read would. The table writes are counted in
-  ``TABLE_UPDATES`` as the result store counts them.
+  step 7 reads it, as any table read would. The two table writes add 2 to
+  ``TABLE_UPDATES``.
 * The SELF_TEST event is raised once per run.
 
 Running the self-test twice back to back gives the same result (``make

@@ -223,9 +223,6 @@ module bmb_regs
   logic                                            ctx_word_q;
   logic                                            lg_read_q;
   logic                                            lg_asked_q;
-  logic                                            lg_done_q;
-  logic       [     PixelBits-1:0]                 lg_pixel_q;
-  logic       [               1:0]                 lg_word_q;
 
   // Setup-phase decode
   addr_t                                           addr;
@@ -428,9 +425,6 @@ module bmb_regs
       ctx_word_q   <= 1'b0;
       lg_read_q    <= 1'b0;
       lg_asked_q   <= 1'b0;
-      lg_done_q    <= 1'b0;
-      lg_pixel_q   <= '0;
-      lg_word_q    <= '0;
     end else begin
       if (decode) begin
         decoded_q <= 1'b1;
@@ -446,10 +440,7 @@ module bmb_regs
         ctx_read_q <= ctx_read;
         ctx_word_q <= index[0];
         lg_read_q <= !pwrite_i && lg_read;
-        lg_asked_q <= 1'b0;
-        lg_done_q <= 1'b0;
-        lg_pixel_q <= lg_pixel;
-        lg_word_q <= paddr_i[3:2];
+        lg_asked_q <= host_lg_taken;
       end else if (done) begin
         decoded_q    <= 1'b0;
         error_q      <= 1'b0;
@@ -461,7 +452,6 @@ module bmb_regs
         ctx_read_q   <= 1'b0;
         lg_read_q    <= 1'b0;
         lg_asked_q   <= 1'b0;
-        lg_done_q    <= 1'b0;
       end else if (access) begin
         // First access cycle of a LOSS or CONTEXT read: the entry presented since setup
         if (slow_read_q && !slow_wait_q) begin
@@ -471,17 +461,15 @@ module bmb_regs
         if (host_lg_taken) begin
           lg_asked_q <= 1'b1;
         end
-        if (host_lg_answer) begin
-          prdata_q  <= lg_rsp_i.data;
-          lg_done_q <= 1'b1;
-        end
       end
     end
   end
 
-  assign pready_o = decoded_q && !(slow_read_q && !slow_wait_q) && !(lg_read_q && !lg_done_q);
+  // An LG read ends in the cycle its answer arrives, which for a snapshot word is the first
+  // access cycle. The answer goes to PRDATA without a flop for that reason.
+  assign pready_o = decoded_q && !(slow_read_q && !slow_wait_q) && !(lg_read_q && !host_lg_answer);
   assign pslverr_o = error_q || (idle_check_q && !idle);
-  assign prdata_o = prdata_q;
+  assign prdata_o = (lg_read_q && host_lg_answer) ? lg_rsp_i.data : prdata_q;
 
   assign win_pixel_o = paddr_i[TableSelectLow-1:3];
   assign loss_rd_pixel_o = paddr_i[PixelBits+1:2];
@@ -497,13 +485,14 @@ module bmb_regs
   end
 
   // Table port, shared with the self-test
-  assign apb_lg_valid = access && decoded_q && lg_read_q && !lg_asked_q;
+  assign apb_lg_valid = (decode && !pwrite_i && lg_read)
+      || (access && decoded_q && lg_read_q && !lg_asked_q);
 
   always_comb begin
     apb_lg_req       = '0;
     apb_lg_req.op    = LgRead;
-    apb_lg_req.pixel = lg_pixel_q;
-    apb_lg_req.word  = lg_word_q;
+    apb_lg_req.pixel = lg_pixel;
+    apb_lg_req.word  = paddr_i[3:2];
   end
 
   bmb_regs_port #(

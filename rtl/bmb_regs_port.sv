@@ -1,7 +1,8 @@
 // Last-good table port of the register unit, shared by host LG reads and the self-test. One
-// request is open at a time and its owner keeps the port until the one response. A waiting
-// host read goes first. The request is copied when the port is granted, so it stays stable
-// until the result store takes it.
+// request is open at a time and its owner keeps the port until the one response. A host read
+// goes first and is offered to the result store in the cycle it arrives, so a snapshot word
+// can be answered in the next cycle. A request the result store does not take at once is
+// copied and held stable until it is taken.
 module bmb_regs_port
   import bmb_pkg::*;
 #(
@@ -35,11 +36,16 @@ module bmb_regs_port
   port_state_e state_q;
   logic        owner_q;
   lg_req_t     req_q;
-  logic        taken;
+  logic        host_now;
+  logic        owner;
+  logic        accepted;
   logic        answered;
 
-  assign taken    = (state_q == PortPresent) && lg_req_ready_i;
-  assign answered = lg_rsp_valid_i && (taken || (state_q == PortWait));
+  // A host request meets a free port: it is offered straight away
+  assign host_now = (state_q == PortFree) && host_valid_i;
+  assign owner = host_now ? OwnerHost : owner_q;
+  assign accepted = lg_req_valid_o && lg_req_ready_i;
+  assign answered = lg_rsp_valid_i && (accepted || (state_q == PortWait));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -49,10 +55,14 @@ module bmb_regs_port
     end else begin
       unique case (state_q)
         PortFree: begin
-          if (host_valid_i) begin
+          if (host_now) begin
             owner_q <= OwnerHost;
             req_q   <= host_req_i;
-            state_q <= PortPresent;
+            if (!lg_req_ready_i) begin
+              state_q <= PortPresent;
+            end else if (!lg_rsp_valid_i) begin
+              state_q <= PortWait;
+            end
           end else if (selftest_valid_i) begin
             owner_q <= OwnerSelftest;
             req_q   <= selftest_req_i;
@@ -60,7 +70,7 @@ module bmb_regs_port
           end
         end
         PortPresent: begin
-          if (taken) begin
+          if (lg_req_ready_i) begin
             state_q <= lg_rsp_valid_i ? PortFree : PortWait;
           end
         end
@@ -74,12 +84,13 @@ module bmb_regs_port
     end
   end
 
-  assign lg_req_valid_o    = state_q == PortPresent;
-  assign lg_req_o          = req_q;
-  assign host_taken_o      = taken && (owner_q == OwnerHost);
-  assign host_answer_o     = answered && (owner_q == OwnerHost);
-  assign selftest_taken_o  = taken && (owner_q == OwnerSelftest);
-  assign selftest_answer_o = answered && (owner_q == OwnerSelftest);
+  assign lg_req_valid_o = host_now || (state_q == PortPresent);
+  assign lg_req_o = host_now ? host_req_i : req_q;
+
+  assign host_taken_o = host_now;
+  assign selftest_taken_o = (state_q == PortFree) && !host_valid_i && selftest_valid_i;
+  assign host_answer_o = answered && (owner == OwnerHost);
+  assign selftest_answer_o = answered && (owner == OwnerSelftest);
 
   // Assertions
 `ifndef SYNTHESIS
@@ -87,11 +98,13 @@ module bmb_regs_port
       lg_req_valid_o && !lg_req_ready_i |=> lg_req_valid_o && $stable(
       lg_req_o
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lg_rsp_valid_i |-> state_q != PortFree);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lg_rsp_valid_i |-> state_q != PortFree || accepted);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       selftest_valid_i && !selftest_taken_o |=> selftest_valid_i && $stable(
       selftest_req_i
   ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(host_taken_o && selftest_taken_o));
 `endif
 
 endmodule

@@ -10,11 +10,15 @@
 
   // One read at a header address: no PSLVERR, and the reset value where the map gives one
   task automatic header_read(string name, int unsigned addr, bit check_value,
-                             bit [31:0] expected);
+                             bit [31:0] expected, bit no_wait = 0);
     bit [31:0] data;
     bit slverr;
     apb.read(ApbAddrBits'(addr), data, slverr);
     header_reads++;
+    // The access phase of a transfer without wait states is the cycle after its setup phase
+    if (no_wait && cycle != apb.last_setup_cycle + 1)
+      fail($sformatf("%s at header address 0x%04h took %0d wait states", name, addr,
+                     cycle - apb.last_setup_cycle - 1));
     if (slverr) fail($sformatf("PSLVERR on a read of %s at header address 0x%04h", name, addr));
     if (check_value) begin
       header_values++;
@@ -85,13 +89,13 @@
       foreach (lg_words[word])
         header_read($sformatf("%s[%0d] before word 0", lg_words[word], pixel),
                     header_addr[lg_words[word]] + pixel * header_stride[lg_words[word]], 1'b1,
-                    regs.reg_table_reset[lg_words[word]]);
+                    regs.reg_table_reset[lg_words[word]], 1'b1);
       header_read($sformatf("LG[%0d]", pixel), header_addr["LG"] + pixel * header_stride["LG"],
                   1'b1, regs.reg_table_reset["LG"]);
       foreach (lg_words[word])
         header_read($sformatf("%s[%0d] after word 0", lg_words[word], pixel),
                     header_addr[lg_words[word]] + pixel * header_stride[lg_words[word]], 1'b1,
-                    regs.reg_table_reset["LG"]);
+                    regs.reg_table_reset["LG"], 1'b1);
     end
     $display("FIGURE registers_header %0d reads at header addresses, %0d reset values compared",
              header_reads, header_values);

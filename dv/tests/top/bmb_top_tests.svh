@@ -866,7 +866,8 @@
     bit [31:0] baseline[string];
     longint unsigned duration;
     string counters[$] = '{"ECC_CORRECTED", "ECC_UNCORRECTABLE", "TABLE_CORRECTED",
-                           "TABLE_UNCORRECTABLE"};
+                           "TABLE_UNCORRECTABLE", "TABLE_UPDATES"};
+
     apb.timeout_cycles = LgReadWaitMax + 16;
     reset_block();
     wait_cleared();
@@ -897,11 +898,15 @@
     // corrupt table entry is counted once per run
     foreach (counters[index]) begin
       int unsigned added;
+      // One corrupt entry read and two table writes per run
+      int unsigned expected = (counters[index] == "TABLE_UNCORRECTABLE") ? 2 :
+                              (counters[index] == "TABLE_UPDATES") ? 4 : 0;
       reg_read(counters[index], data);
       added = data - baseline[counters[index]];
       $display("FIGURE self-test twice: %s grew by %0d", counters[index], added);
-      if (counters[index] == "TABLE_UNCORRECTABLE" ? added != 2 : added != 0)
-        fail($sformatf("%s grew by %0d over two self-tests", counters[index], added));
+      if (added != expected)
+        fail($sformatf("%s grew by %0d over two self-tests, expected %0d", counters[index], added,
+                       expected));
     end
     reg_read("ERRLOG_KIND", data);
     if (data != 0) fail($sformatf("ERRLOG_KIND 0x%08h after the self-test, empty expected", data));
