@@ -768,7 +768,7 @@ are described in :doc:`registers`.
      - next cycle
    * - 0x2000 + 16p + 4w
      - ``LG[p]`` word w
-     - RO, waits for the table
+     - RO, word 0 waits
      - last-good entry of pixel p, see `Last-good table`_. After reset word 0 reads EMPTY
        and words 1 to 3 read NO-SNAPSHOT
      - not writable
