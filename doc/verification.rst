@@ -360,9 +360,19 @@ Seed 1, every assertion on.
      - within 2 mm
    * - ``test-top-registers``
      - event to ``irq_o`` 5 cycles, IRQ_VECTOR setup phase to ``irq_o`` low 2 cycles; 56
-       PSLVERR cases and 13 writes at a limit; on a full queue a vector three or two cycles before a pop is dropped
-       with LOST set, one cycle before or in the pop's cycle it is queued
+       PSLVERR cases (59 in ``test-top-small-registers``) and 13 writes at a limit; on a full
+       queue a vector three or two cycles before a pop is dropped with LOST set, one cycle
+       before or in the pop's cycle it is queued
      -
+   * - ``test-top-registers_header``
+     - 92 header entries equal to the 92 of the testbench map; 125 reads at header
+       addresses, 118 reset values compared; ``LG`` words 1 to 3 without wait states
+     -
+   * - ``test-top-selftest``
+     - ``SELFTEST_STATUS`` 0x00003F02 in both runs, busy for 176 cycles each;
+       ``TABLE_UNCORRECTABLE`` +2 and ``TABLE_UPDATES`` +4 over the two runs, ECC counters
+       unchanged
+     - all six pass bits
    * - ``test-top-irq_clear``
      - event to a read that sees its bit 5 cycles; at the meeting and one cycle later the
        bit stays set and vector 0x80000025 is queued, one cycle earlier the bit is clear and
