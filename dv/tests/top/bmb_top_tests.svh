@@ -234,6 +234,36 @@
       fail($sformatf("pixel %0d of frame %0d: context cause is not ECC", DoublePixel, double_frame));
     check_ecc_record(double_frame, DoublePixel);
     check_record_count();
+    check_error_log(double_frame, DoublePixel, 5);
+  endtask
+
+  // The log keeps the double-bit error, which replaced the corrected one, and its snapshot
+  // shows it (Registers and interrupts, Error log)
+  task automatic check_error_log(int unsigned frame, int unsigned pixel, int unsigned word);
+    int unsigned group_bits = word_bits(Cfg) - BankBits;
+    int unsigned bank = (word & 7) ^ int'(bank_hash(PixelBits'(pixel), 3'(word >> BankBits)));
+    int unsigned row = (pixel << group_bits) | (word >> BankBits);
+    bit [31:0] kind;
+    bit [31:0] data;
+    reg_read("ERRLOG_KIND", kind);
+    $display("FIGURE error log kind 0x%08h", kind);
+    if (kind != 32'(EccDouble)) fail($sformatf("ERRLOG_KIND 0x%08h, double-bit error of slice 0 in half 0 expected", kind));
+    reg_read("ERRLOG_BANK", data);
+    if (data != bank) fail($sformatf("ERRLOG_BANK %0d, expected %0d", data, bank));
+    reg_read("ERRLOG_ROW", data);
+    if (data != row) fail($sformatf("ERRLOG_ROW %0d, expected %0d", data, row));
+    reg_read("ERRLOG_PIXEL", data);
+    if (data != pixel) fail($sformatf("ERRLOG_PIXEL %0d, expected %0d", data, pixel));
+    reg_read("ERRLOG_FRAME", data);
+    if (data != frame) fail($sformatf("ERRLOG_FRAME %0d, expected %0d", data, frame));
+    reg_read("ERRLOG_SYNDROME", data);
+    if (data == 0 || data[31]) fail($sformatf("ERRLOG_SYNDROME 0x%08h for a double-bit error", data));
+    reg_write("ERRLOG_KIND", 0);
+    reg_read("ERRLOG_PIXEL", data);
+    if (data != regs.reg_reset["ERRLOG_PIXEL"])
+      fail($sformatf("ERRLOG_PIXEL 0x%08h after the log was cleared, NO-SNAPSHOT expected", data));
+    reg_read("ERRLOG_KIND", kind);
+    if (kind != 0) fail($sformatf("ERRLOG_KIND 0x%08h after the log was cleared", kind));
   endtask
 
   task automatic check_ecc_record(int frame, int pixel);
