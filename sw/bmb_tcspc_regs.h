@@ -157,9 +157,13 @@
 #define BMB_ERRLOG_KIND_SLICE_MASK  0x0000000Cu
 #define BMB_ERRLOG_KIND_HALF        0x00000010u
 #define BMB_ERRLOG_BANK             0x184u
+#define BMB_ERRLOG_BANK_MASK        0x00000007u
 #define BMB_ERRLOG_ROW              0x188u
+#define BMB_ERRLOG_ROW_MASK         0x000007FFu
 #define BMB_ERRLOG_SYNDROME         0x18Cu
+#define BMB_ERRLOG_SYNDROME_MASK    0x000000FFu
 #define BMB_ERRLOG_PIXEL            0x190u
+#define BMB_ERRLOG_PIXEL_MASK       0x0000007Fu
 #define BMB_ERRLOG_FRAME            0x194u
 #define BMB_ERRLOG_FRAME_MASK       0x00000FFFu
 
