@@ -34,7 +34,7 @@ The unit is split into modules:
 
 Every transfer is decoded in its setup phase. The read data, the error flag and the write
 target are registered there, so the access phase only drives flops, except for the answer
-of an ``LG`` read. A read returns the value the register had in the setup phase.
+of an ``LG`` word-0 read. A read returns the value the register had in the setup phase.
 
 Bus behaviour
 -------------
@@ -46,12 +46,13 @@ exceptions:
   ingress or the fine estimator from the setup phase on, and the entry arrives one cycle
   later.
 * A read of ``LG`` is answered by the result store. Its request goes to the table port in
-  the setup phase, and the transfer ends in the cycle the answer arrives, which drives
-  ``PRDATA`` directly. Words 1 to 3 come from the result store's snapshot in the next cycle,
-  so they take no wait state. Word 0 waits for the table SRAM, at most 300 cycles because
-  the wrap sweep goes first. The port is shared with the self-test, so a read that meets an
-  open self-test request waits for it to be answered, and only then is its own request
-  sent. This is the one case in which words 1 to 3 take wait states.
+  the setup phase. Words 1 to 3 are answered from the result store's snapshot in that same
+  cycle and registered like any other read, so they take no wait state. Word 0 waits for
+  the table SRAM, at most 300 cycles because the wrap sweep goes first, and its transfer
+  ends in the cycle the answer arrives, which drives ``PRDATA`` directly. The port is shared
+  with the self-test, so a read that meets an open self-test request waits for it to be
+  answered before its own request is sent. This is the one case in which words 1 to 3 take
+  wait states.
 
 While the block is in reset ``PREADY`` is low.
 

@@ -223,6 +223,7 @@ module bmb_regs
   logic                                            ctx_word_q;
   logic                                            lg_read_q;
   logic                                            lg_asked_q;
+  logic                                            lg_done_q;
 
   // Setup-phase decode
   addr_t                                           addr;
@@ -425,10 +426,11 @@ module bmb_regs
       ctx_word_q   <= 1'b0;
       lg_read_q    <= 1'b0;
       lg_asked_q   <= 1'b0;
+      lg_done_q    <= 1'b0;
     end else begin
       if (decode) begin
         decoded_q <= 1'b1;
-        prdata_q <= read_value;
+        prdata_q <= (lg_read && host_lg_answer) ? lg_rsp_i.data : read_value;
         error_q <= !mapped || (pwrite_i && ((target == WrNone) || !value_ok || (pstrb_i != '1)));
         idle_check_q <= pwrite_i && idle_only;
         target_q <= (pwrite_i && mapped) ? target : WrNone;
@@ -441,6 +443,7 @@ module bmb_regs
         ctx_word_q <= index[0];
         lg_read_q <= !pwrite_i && lg_read;
         lg_asked_q <= host_lg_taken;
+        lg_done_q <= lg_read && host_lg_answer;
       end else if (done) begin
         decoded_q    <= 1'b0;
         error_q      <= 1'b0;
@@ -452,6 +455,7 @@ module bmb_regs
         ctx_read_q   <= 1'b0;
         lg_read_q    <= 1'b0;
         lg_asked_q   <= 1'b0;
+        lg_done_q    <= 1'b0;
       end else if (access) begin
         // First access cycle of a LOSS or CONTEXT read: the entry presented since setup
         if (slow_read_q && !slow_wait_q) begin
@@ -465,11 +469,13 @@ module bmb_regs
     end
   end
 
-  // An LG read ends in the cycle its answer arrives, which for a snapshot word is the first
-  // access cycle. The answer goes to PRDATA without a flop for that reason.
-  assign pready_o = decoded_q && !(slow_read_q && !slow_wait_q) && !(lg_read_q && !host_lg_answer);
+  // A snapshot word is answered in the setup phase, where its request is taken, and is
+  // registered like any read. A word-0 answer comes later and ends the transfer in its own
+  // cycle, so it goes to PRDATA without a flop.
+  assign pready_o = decoded_q && !(slow_read_q && !slow_wait_q)
+      && !(lg_read_q && !lg_done_q && !host_lg_answer);
   assign pslverr_o = error_q || (idle_check_q && !idle);
-  assign prdata_o = (lg_read_q && host_lg_answer) ? lg_rsp_i.data : prdata_q;
+  assign prdata_o = (lg_read_q && !lg_done_q && host_lg_answer) ? lg_rsp_i.data : prdata_q;
 
   assign win_pixel_o = paddr_i[TableSelectLow-1:3];
   assign loss_rd_pixel_o = paddr_i[PixelBits+1:2];
