@@ -219,9 +219,10 @@ Maintenance
 The maintenance registers give raw access to one accumulator word, through the port
 described in :doc:`accumulator`. They can be written only while ``STATUS.IDLE`` is high and
 ``MAINT_STATUS.BUSY`` is low, so never while the self-test runs, which uses the same port.
-A request that is still open when the self-test starts is finished first. A request is started by writing ``MAINT_CTRL`` with GO set,
-and WRITE and RAW select the operation. The request is held until the accumulator takes it,
-and ``MAINT_STATUS.BUSY`` stays set until its response arrives. Then DONE is set and the
+A request that is still open when the self-test starts is finished first. A request is
+started by writing ``MAINT_CTRL`` with GO set, and WRITE and RAW select the operation. The
+request is held until the accumulator takes it, and ``MAINT_STATUS.BUSY`` stays set until
+its response arrives. Then DONE is set and the
 response's syndromes and flags are stored. A read also loads the response's data and check
 bits into ``MAINT_DATA0`` to ``2`` and ``MAINT_CHECK``. A write leaves them as written.
 
