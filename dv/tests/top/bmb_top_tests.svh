@@ -478,13 +478,15 @@
     if (!found) fail($sformatf("no record of pixel %0d in frame %0d", pixel, frame));
   endtask
 
-  // Every finished frame is estimated, the last one in the tail after disable
+  // Every finished frame is estimated, the last one in the tail after disable. Records too
+  // old at commit are dropped into RING_DROP_AGE, read by final_checks.
   task automatic check_record_count();
     int unsigned expected = (sb.frames.done_frames.size() + sb.frames.aborted_frames.size()) *
                             Cfg.Pixels;
-    if (sb.ring_records != expected)
-      fail($sformatf("ring holds %0d records for %0d finished and %0d aborted frames, expected %0d",
-                     sb.ring_records, sb.frames.done_frames.size(),
+    if (sb.ring_records + ring_dropped_age != expected)
+      fail($sformatf({"ring holds %0d records and %0d were dropped for age, for %0d finished ",
+                      "and %0d aborted frames, expected %0d"},
+                     sb.ring_records, ring_dropped_age, sb.frames.done_frames.size(),
                      sb.frames.aborted_frames.size(), expected));
   endtask
 
@@ -1318,6 +1320,11 @@
       "marker_timeout": test_marker_timeout();
       "clip_fine": test_clip_fine();
       "reset_fine_lost_marker": test_reset_fine_lost_marker();
+      "table_inject": test_table_inject();
+      "sweep_stale": test_sweep_stale();
+      "age_long": test_age_long();
+      "snapshot": test_snapshot();
+      "selftest_table": test_selftest_table();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
