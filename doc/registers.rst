@@ -33,8 +33,8 @@ The unit is split into modules:
      - event status, pending vectors and the 16-entry queue
 
 Every transfer is decoded in its setup phase. The read data, the error flag and the write
-target are registered there, so the access phase only drives flops. A read returns the
-value the register had in the setup phase.
+target are registered there, so the access phase only drives flops, except for the answer
+of an ``LG`` word-0 read. A read returns the value the register had in the setup phase.
 
 Bus behaviour
 -------------
@@ -45,12 +45,14 @@ exceptions:
 * A read of ``LOSS`` or ``CONTEXT`` takes one wait state. The pixel index goes to the
   ingress or the fine estimator from the setup phase on, and the entry arrives one cycle
   later.
-* A read of ``LG`` waits for the result store. Its request reaches the table port in the
-  cycle after the first access cycle, and ``PREADY`` is high in the cycle after the answer.
-  Word 0 waits for the table SRAM, at most 300 cycles because the wrap sweep goes first.
-  Words 1 to 3 come from the result store's snapshot after a few cycles. The port is shared
-  with the self-test, so a read that meets a self-test request waits for that request to be
-  answered first.
+* A read of ``LG`` is answered by the result store. Its request goes to the table port in
+  the setup phase. Words 1 to 3 are answered from the result store's snapshot in that same
+  cycle and registered like any other read, so they take no wait state. Word 0 waits for
+  the table SRAM, at most 300 cycles because the wrap sweep goes first, and its transfer
+  ends in the cycle the answer arrives, which drives ``PRDATA`` directly. The port is shared
+  with the self-test, so a read that meets an open self-test request waits for it to be
+  answered before its own request is sent. This is the one case in which words 1 to 3 take
+  wait states.
 
 While the block is in reset ``PREADY`` is low.
 
@@ -217,9 +219,10 @@ Maintenance
 The maintenance registers give raw access to one accumulator word, through the port
 described in :doc:`accumulator`. They can be written only while ``STATUS.IDLE`` is high and
 ``MAINT_STATUS.BUSY`` is low, so never while the self-test runs, which uses the same port.
-A request that is still open when the self-test starts is finished first. A request is started by writing ``MAINT_CTRL`` with GO set,
-and WRITE and RAW select the operation. The request is held until the accumulator takes it,
-and ``MAINT_STATUS.BUSY`` stays set until its response arrives. Then DONE is set and the
+A request that is still open when the self-test starts is finished first. A request is
+started by writing ``MAINT_CTRL`` with GO set, and WRITE and RAW select the operation. The
+request is held until the accumulator takes it, and ``MAINT_STATUS.BUSY`` stays set until
+its response arrives. Then DONE is set and the
 response's syndromes and flags are stored. A read also loads the response's data and check
 bits into ``MAINT_DATA0`` to ``2`` and ``MAINT_CHECK``. A write leaves them as written.
 
@@ -376,8 +379,8 @@ Side effects:
   only (:doc:`accumulator`, Maintenance port). They change neither ``ECC_CORRECTED``,
   ``ECC_UNCORRECTABLE`` nor the error log, and raise no ECC event.
 * The corrupt table entry is counted in ``TABLE_UNCORRECTABLE`` and raises TABLE_ERROR when
-  step 7 reads it, as any table read would. The table writes are counted in
-  ``TABLE_UPDATES`` as the result store counts them.
+  step 7 reads it, as any table read would. The two table writes add 2 to
+  ``TABLE_UPDATES``.
 * The SELF_TEST event is raised once per run.
 
 Running the self-test twice back to back gives the same result (``make
