@@ -1,5 +1,6 @@
 # Bamberg-TCSPC: lint, elaboration, tests and mutation testing.
 #   make lint test elab mutants     what CI runs (.ci/run)
+#   make mutant-proofs              equivalence proofs behind waived mutants
 # BUILD is the output folder (git-ignored); RTL is the RTL folder, which mutation runs point
 # at a mutated copy. Tests are listed in dv/tests/Makefile.inc.
 
@@ -23,20 +24,32 @@ VERILATOR_LINT  = $(VERILATOR) --lint-only -Wall --top-module bmb_lint_top dv/li
 SLANG_LINT      = $(SLANG) --top bmb_lint_top -Wextra -Wno-useless-cast \
                   -Wno-case-redundant-default -Werror --error-limit 50
 
+# Reset use. The -Wall pass waives SYNCASYNCNET, because every assertion's
+# "disable iff (!rst_ni)" reads the reset synchronously. This pass defines SYNTHESIS, which
+# removes the assertions, and fails on any synchronous use of an asynchronous reset in logic.
+VERILATOR_RESET_LINT = $(VERILATOR) --lint-only -DSYNTHESIS -Wno-lint -Wno-style \
+                       -Wwarn-SYNCASYNCNET --top-module bmb_lint_top
+
 LINT_VERILATOR = $(addprefix lint-verilator-,$(BUILDS))
+LINT_RESET     = $(addprefix lint-reset-,$(BUILDS))
 LINT_SLANG     = $(addprefix lint-slang-,$(BUILDS))
 
-.PHONY: all lint elab test mutants clean $(LINT_VERILATOR) $(LINT_SLANG)
+.PHONY: all lint elab test mutants mutant-proofs clean $(LINT_VERILATOR) $(LINT_RESET) \
+        $(LINT_SLANG)
 
 all: lint test elab
 
-lint: $(LINT_VERILATOR) $(LINT_SLANG)
-	@echo "lint: builds $(BUILDS) clean in Verilator and slang"
+lint: $(LINT_VERILATOR) $(LINT_RESET) $(LINT_SLANG)
+	@echo "lint: builds $(BUILDS) clean in Verilator, the reset-use pass and slang"
 
 # Static pattern rules: a plain pattern rule is never used for a .PHONY target
 $(LINT_VERILATOR): lint-verilator-%:
 	@echo "== lint: Verilator, build $*"
 	$(VERILATOR_LINT) -GBuild=$* -F $(RTL_F) -F $(MODELS_F) $(LINT_TOP)
+
+$(LINT_RESET): lint-reset-%:
+	@echo "== lint: Verilator reset use (SYNTHESIS, SYNCASYNCNET), build $*"
+	$(VERILATOR_RESET_LINT) -GBuild=$* -F $(RTL_F) -F $(MODELS_F) $(LINT_TOP)
 
 $(LINT_SLANG): lint-slang-%:
 	@echo "== lint: slang, build $*"
@@ -54,13 +67,21 @@ include dv/tests/Makefile.inc
 test:
 	$(PYTHON) dv/tests/run_tests.py --make "$(MAKE)" --build $(BUILD) --jobs $(TEST_JOBS) $(TESTS)
 
-# Mutation testing: the rows of dv/mutants/mutants.tsv, each against a mutated copy of rtl/
+# Mutation testing: the rows of dv/mutants/mutants.tsv, each compiled once from a mutated
+# copy of rtl/ and run against its own target, MUTANT_JOBS rows at a time on NPROC cores
 MUTANT_JOBS    ?= $(NPROC)
 MUTANT_TIMEOUT ?= 900
+MUTANT_IDS     ?=
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --rtl $(RTL) \
-	  --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --make "$(MAKE)"
+	  --build $(BUILD)/mutants --cores $(NPROC) --jobs $(MUTANT_JOBS) \
+	  --timeout $(MUTANT_TIMEOUT) --make "$(MAKE)" $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
+
+# Equivalence proofs behind the waivers of mutants.tsv (dv/mutants/proofs/)
+mutant-proofs:
+	TMPDIR=/tmp $(PYTHON) dv/mutants/prove_mutants.py --table dv/mutants/mutants.tsv --rtl $(RTL) \
+	  --build $(BUILD)/mutant_proofs
 
 clean:
 	rm -rf $(BUILD)

@@ -29,9 +29,10 @@ import tempfile
 HEADER = [
     "# Deliberate test bugs: each row is a mutation of one RTL line that its target test must",
     "# catch (kill). run_mutants.py applies a row to a copy of rtl/ under the build folder,",
-    "# never to the product RTL. Rows are drawn by draw_mutants.py and only appended. A row",
-    "# that survives needs a better test, or a reason in the waiver column (an equivalent",
-    "# mutant, say).",
+    "# never to the product RTL. Rows are drawn by draw_mutants.py and only appended. The",
+    "# target is the one test that exercises the line, or several separated by spaces when the",
+    "# row needs them all. A row that survives needs a better test, or a reason in the waiver",
+    "# column (an equivalent mutant with its proof, say).",
 ]
 COLUMNS = ["id", "file", "line", "category", "old", "new", "target", "operator", "waiver"]
 

@@ -1,18 +1,21 @@
 #!/usr/bin/env python3
-"""Runs the mutants of mutants.tsv: each row is applied to its own copy of rtl/ under the
-build folder (never to the product RTL) and the row's make target is run against the copy
-with RTL=<copy> BUILD=<folder of the row>.
+"""Runs the deliberate test bugs of mutants.tsv. Each row is applied to its own copy of rtl/
+under the build folder (never to the product RTL). The copy is compiled once through the
+build-<name> target of each of the row's targets, then the targets run against it with
+RTL=<copy> BUILD=<folder of the row> MUTANT=1. Rows run side by side, up to --jobs at a time.
+
+The target column names one make target, or several separated by spaces when the row needs
+all of them to be caught. The row is killed when any of them fails.
 
 Verdicts:
-  killed       the target failed (a failing check, an assertion or a cycle watchdog)
-  survived     the target passed with the mutant in place
-  build-error  the mutated RTL does not elaborate in slang, or build-<name> failed
-  timeout      the target ran past --timeout seconds of wall clock
+  killed       a target failed (a failing check, an assertion or the cycle watchdog)
+  survived     every target passed with the mutant in place
+  build-error  the mutated RTL does not elaborate in slang, or a build-<name> failed
+  timeout      a step ran past --timeout seconds of wall clock
   stale        the row's old text is no longer in the file (redraw or fix the row)
-  baseline     the target fails on the unmutated RTL, so the row proves nothing
-Only killed counts as killed. The run exits nonzero if any other row has no waiver, except a
-survivor listed in the known-survivors file, which is printed as such and must be in the
-known-issues list until a test kills it.
+  baseline     a target fails on the unmutated RTL, so the row proves nothing
+Only killed counts as killed. A surviving row is waived when its waiver column gives a
+reason, and a known survivor when it is listed in the known-survivors file. The run exits nonzero when any other row is left.
 """
 
 import argparse
@@ -38,8 +41,21 @@ def read_table(path):
         if len(fields) < 7:
             sys.exit(f"run_mutants: {path}:{number}: a row needs at least 7 columns")
         row = dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields))))
+        row["targets"] = row["target"].split()
+        if not row["targets"]:
+            sys.exit(f"run_mutants: {path}:{number}: the row names no target")
         rows.append(row)
     return rows
+
+
+def read_known(path):
+    known = {}
+    if path and os.path.exists(path):
+        for line in open(path):
+            if line.strip() and not line.startswith("#"):
+                key, _, reason = line.rstrip("\n").partition("\t")
+                known[key.strip()] = reason.strip()
+    return known
 
 
 def run_cmd(cmd, log, timeout, cwd=REPO):
@@ -53,7 +69,7 @@ def run_cmd(cmd, log, timeout, cwd=REPO):
     except subprocess.TimeoutExpired:
         os.killpg(proc.pid, signal.SIGKILL)
         proc.wait()
-        log.write(f"\n[run_mutants] killed after {timeout} s of wall clock\n")
+        log.write(f"\n[run_mutants] stopped after {timeout:.0f} s of wall clock\n")
         return None
 
 
@@ -61,6 +77,13 @@ def has_target(make, target):
     probe = subprocess.run(shlex.split(make) + ["-n", target], cwd=REPO, capture_output=True,
                            text=True, stdin=subprocess.DEVNULL)
     return probe.returncode == 0
+
+
+def build_target(make, target):
+    if not target.startswith("test-"):
+        return None
+    name = "build-" + target[len("test-"):]
+    return name if has_target(make, name) else None
 
 
 def apply_row(row, rtl, copy):
@@ -95,53 +118,91 @@ def slang_check(args, copy, log):
     return run_cmd(cmd, log, args.timeout)
 
 
-def make_cmd(args, target, copy, build, jobs_per_row):
+def make_cmd(args, target, copy, build, cores):
+    # No known failure is excused in a mutation run, so any failing check kills
     return shlex.split(args.make) + ["--no-print-directory", target, f"RTL={copy}",
-                                     f"BUILD={build}", f"NPROC={jobs_per_row}"]
+                                     f"BUILD={build}", f"NPROC={cores}", "MUTANT=1",
+                                     "TB_TOP_KNOWN_FAIL="]
 
 
-def run_row(args, row, baseline_ok, jobs_per_row):
+class Outcome:
+    def __init__(self, row, verdict, build_seconds=0.0, test_seconds=0.0, note=""):
+        self.row = row
+        self.verdict = verdict
+        self.build_seconds = build_seconds
+        self.test_seconds = test_seconds
+        self.note = note
+
+
+def run_row(args, row, baseline_ok, builds, cores):
     folder = os.path.abspath(os.path.join(args.build, row["id"]))
     os.makedirs(folder, exist_ok=True)
     copy = os.path.join(folder, "rtl")
     build = os.path.join(folder, "build")
+    shutil.rmtree(build, ignore_errors=True)
     os.makedirs(build, exist_ok=True)
-    start = time.monotonic()
     with open(os.path.join(folder, "run.log"), "w") as log:
-        if not baseline_ok.get(row["target"], True):
-            return row, "baseline", 0.0
+        failing = [t for t in row["targets"] if not baseline_ok.get(t, True)]
+        if failing:
+            return Outcome(row, "baseline", note=" ".join(failing))
         ok, message = apply_row(row, args.rtl, copy)
         log.write(f"[run_mutants] {row['id']}: {message}\n")
         if not ok:
-            return row, "stale", 0.0
+            return Outcome(row, "stale", note=message)
+
+        # Compile once, every build the targets need
+        start = time.monotonic()
         if slang_check(args, copy, log) != 0:
-            return row, "build-error", time.monotonic() - start
-        build_target = "build-" + row["target"][len("test-"):] if row["target"].startswith("test-") else None
-        if build_target and has_target(args.make, build_target):
-            code = run_cmd(make_cmd(args, build_target, copy, build, jobs_per_row), log, args.timeout)
+            return Outcome(row, "build-error", time.monotonic() - start, note="slang")
+        for name in sorted({builds[t] for t in row["targets"] if builds[t]}):
+            code = run_cmd(make_cmd(args, name, copy, build, cores), log, args.timeout)
             if code is None:
-                return row, "timeout", time.monotonic() - start
+                return Outcome(row, "timeout", time.monotonic() - start, note=name)
             if code != 0:
-                return row, "build-error", time.monotonic() - start
-        code = run_cmd(make_cmd(args, row["target"], copy, build, jobs_per_row), log, args.timeout)
-    seconds = time.monotonic() - start
-    if code is None:
-        return row, "timeout", seconds
-    return row, ("killed" if code != 0 else "survived"), seconds
+                return Outcome(row, "build-error", time.monotonic() - start, note=name)
+        build_seconds = time.monotonic() - start
+
+        # The targets in turn; the first failure kills
+        start = time.monotonic()
+        for target in row["targets"]:
+            code = run_cmd(make_cmd(args, target, copy, build, cores), log, args.timeout)
+            if code is None:
+                return Outcome(row, "timeout", build_seconds, time.monotonic() - start, target)
+            if code != 0:
+                return Outcome(row, "killed", build_seconds, time.monotonic() - start, target)
+    return Outcome(row, "survived", build_seconds, time.monotonic() - start)
 
 
-def run_baseline(args, target, jobs_per_row):
-    """The target on an unmutated copy must pass, or its rows prove nothing."""
-    folder = os.path.abspath(os.path.join(args.build, "baseline-" + target))
-    os.makedirs(folder, exist_ok=True)
+def run_baselines(args, targets, builds, jobs, cores):
+    """Every target on one unmutated copy must pass, or its rows prove nothing. The targets
+    share one build folder, so each simulator is compiled once."""
+    folder = os.path.abspath(os.path.join(args.build, "baseline"))
     copy = os.path.join(folder, "rtl")
-    shutil.rmtree(copy, ignore_errors=True)
+    build = os.path.join(folder, "build")
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(build)
     shutil.copytree(os.path.join(REPO, args.rtl), copy)
-    os.makedirs(os.path.join(folder, "build"), exist_ok=True)
-    with open(os.path.join(folder, "run.log"), "w") as log:
-        code = run_cmd(make_cmd(args, target, copy, os.path.join(folder, "build"), jobs_per_row),
-                       log, args.timeout)
-    return target, code == 0
+    logs = os.path.join(folder, "logs")
+    os.makedirs(logs)
+
+    # Builds first, one at a time, so parallel targets never wait on one another's compile
+    with open(os.path.join(logs, "builds.log"), "w") as log:
+        for name in sorted({builds[t] for t in targets if builds[t]}):
+            if run_cmd(make_cmd(args, name, copy, build, max(cores, 1) * max(jobs, 1)), log,
+                       args.timeout) != 0:
+                print(f"baseline: {name} does not build, log {log.name}", flush=True)
+
+    def one(target):
+        with open(os.path.join(logs, f"{target}.log"), "w") as log:
+            return target, run_cmd(make_cmd(args, target, copy, build, cores), log, args.timeout) == 0
+
+    result = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for target, ok in pool.map(one, targets):
+            result[target] = ok
+            note = "passes" if ok else f"FAILS unmutated, log {logs}/{target}.log"
+            print(f"baseline {target}: {note}", flush=True)
+    return result
 
 
 def main():
@@ -150,7 +211,9 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--rtl", default="rtl")
     parser.add_argument("--build", default="build/mutants")
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--cores", type=int, default=len(os.sched_getaffinity(0)),
+                        help="cores to use in all (default: those this process may run on)")
+    parser.add_argument("--jobs", type=int, default=0, help="rows at a time (default: --cores)")
     parser.add_argument("--timeout", type=float, default=900, help="wall clock seconds per step")
     parser.add_argument("--make", default="make")
     parser.add_argument("--slang", default="slang")
@@ -161,76 +224,83 @@ def main():
                         help="skip the check that each target passes unmutated")
     args = parser.parse_args()
     os.chdir(REPO)
+    run_start = time.monotonic()
 
     rows = read_table(args.table)
     if args.ids:
+        missing = sorted(set(args.ids) - {row["id"] for row in rows})
+        if missing:
+            sys.exit(f"run_mutants: no rows {' '.join(missing)} in {args.table}")
         rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
         print(f"mutants: {args.table} has no rows to run")
-        print("mutants: 0 killed, 0 not killed")
-        return 0
-    jobs = max(1, args.jobs)
-    jobs_per_row = max(1, (os.cpu_count() or 2) // jobs)
+        return 1
+    cores = max(1, args.cores)
+    jobs = max(1, args.jobs or cores)
+    cores_per_row = max(1, cores // jobs)
+    targets = sorted({t for row in rows for t in row["targets"]})
+    builds = {t: build_target(args.make, t) for t in targets}
+    print(f"mutants: {len(rows)} rows, {jobs} at a time, {cores_per_row} cores each", flush=True)
 
     baseline_ok = {}
-    targets = sorted({row["target"] for row in rows})
     if not args.no_baseline:
-        with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-            for target, ok in pool.map(lambda t: run_baseline(args, t, jobs_per_row), targets):
-                baseline_ok[target] = ok
-                note = "passes" if ok else f"FAILS unmutated, log {args.build}/baseline-{target}/run.log"
-                print(f"baseline {target}: {note}", flush=True)
+        start = time.monotonic()
+        baseline_ok = run_baselines(args, targets, builds, jobs, cores_per_row)
+        print(f"baseline: {time.monotonic() - start:.0f} s", flush=True)
 
-    results = []
+    outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_row, args, row, baseline_ok, jobs_per_row) for row in rows]
+        futures = [pool.submit(run_row, args, row, baseline_ok, builds, cores_per_row)
+                   for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            row, verdict, seconds = future.result()
-            results.append((row, verdict, seconds))
-            print(f"{row['id']} {verdict} in {seconds:.0f} s ({row['file']}:{row['line']})", flush=True)
+            out = future.result()
+            outcomes.append(out)
+            row = out.row
+            note = f", {out.note}" if out.note else ""
+            print(f"{row['id']} {out.verdict} (build {out.build_seconds:.0f} s, test "
+                  f"{out.test_seconds:.0f} s{note}) {row['file']}:{row['line']}", flush=True)
 
-    results.sort(key=lambda item: item[0]["id"])
+    known = read_known(args.known)
+    outcomes.sort(key=lambda out: out.row["id"])
     print()
-    print(f"{'id':<6} {'verdict':<12} {'category':<8} {'target':<16} {'where':<30} change / waiver")
-    known = {}
-    if args.known and os.path.exists(args.known):
-        for line in open(args.known):
-            if line.strip() and not line.startswith("#"):
-                key, _, reason = line.rstrip("\n").partition("\t")
-                known[key.strip()] = reason.strip()
-    bad = []
-    known_hit = []
-    for row, verdict, _ in results:
+    print(f"{'id':<6} {'verdict':<12} {'category':<8} {'target':<24} {'where':<26} change / waiver")
+    groups = {"killed": [], "waived": [], "known": [], "other": []}
+    for out in outcomes:
+        row = out.row
         where = f"{os.path.basename(row['file'])}:{row['line']}"
-        print(f"{row['id']:<6} {verdict:<12} {row['category']:<8} {row['target']:<16} {where:<30} "
-              f"{row['old'].strip()}  =>  {row['new'].strip()}")
-        if verdict != "killed":
+        print(f"{row['id']:<6} {out.verdict:<12} {row['category']:<8} {row['target']:<24} "
+              f"{where:<26} {row['old'].strip()}  =>  {row['new'].strip()}")
+        if out.verdict == "killed":
+            groups["killed"].append(row["id"])
+            if row["id"] in known:
+                print(f"{'':<6} killed now: take it off {args.known}")
             if row["waiver"].strip():
-                print(f"{'':<6} waived: {row['waiver'].strip()}")
-            elif row["id"] in known and verdict == "survived":
-                print(f"{'':<6} KNOWN SURVIVOR, needs a test: {known[row['id']]}")
-                known_hit.append(row["id"])
-            else:
-                bad.append(row["id"])
-        elif row["id"] in known:
-            print(f"{'':<6} killed now: take it off {args.known}")
-    counts = {}
-    for _, verdict, _ in results:
-        counts[verdict] = counts.get(verdict, 0) + 1
+                print(f"{'':<6} killed although waived: take the waiver off")
+        elif out.verdict == "survived" and row["waiver"].strip():
+            groups["waived"].append(row["id"])
+            print(f"{'':<6} waived: {row['waiver'].strip()}")
+        elif out.verdict == "survived" and row["id"] in known:
+            groups["known"].append(row["id"])
+            print(f"{'':<6} KNOWN SURVIVOR, needs a test: {known[row['id']]}")
+        else:
+            groups["other"].append(row["id"])
+
     print()
-    print("mutants: " + ", ".join(f"{counts[v]} {v}" for v in sorted(counts)))
     for category in ("control", "data"):
-        cat = [v for r, v, _ in results if r["category"] == category]
-        if cat:
-            print(f"mutants: {category}: {cat.count('killed')} of {len(cat)} killed")
-    if known_hit:
-        print(f"mutants: known survivors, listed in {args.known} and the known issues: "
-              f"{' '.join(known_hit)}")
-    if bad:
-        print(f"mutants: not killed and not waived: {' '.join(bad)} (logs in {args.build}/<id>/run.log)")
-        return 1
-    print("mutants: every row killed or waived")
-    return 0
+        verdicts = [out.verdict for out in outcomes if out.row["category"] == category]
+        if verdicts:
+            print(f"mutants: {category}: {verdicts.count('killed')} of {len(verdicts)} killed")
+    for name, ids in (("waived", groups["waived"]), ("known survivors", groups["known"]),
+                      ("other", groups["other"])):
+        if ids:
+            print(f"mutants: {name}: {' '.join(ids)}")
+    if groups["other"]:
+        print(f"mutants: logs in {args.build}/<id>/run.log")
+    print(f"mutants: {time.monotonic() - run_start:.0f} s wall clock")
+    print(f"mutants: {len(outcomes)} rows: {len(groups['killed'])} killed, "
+          f"{len(groups['waived'])} waived, {len(groups['known'])} known survivors, "
+          f"{len(groups['other'])} other")
+    return 1 if groups["other"] else 0
 
 
 if __name__ == "__main__":

@@ -98,6 +98,8 @@ module bmb_tb_top;
   localparam int unsigned DirectedTime = 100;
   bit host_running;
   bit host_consumes = 1'b1;
+  bit host_paused;
+  int unsigned host_poll_cycles = 2000;
   int unsigned plan_marker[$];
   stream_e plan_streams[$];
   int unsigned plan_strides[$];
@@ -230,6 +232,8 @@ module bmb_tb_top;
 
   `include "bmb_top_tests.svh"
   `include "bmb_top_directed.svh"
+  `include "bmb_top_reset_first.svh"
+  `include "bmb_top_ring_wrap.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";

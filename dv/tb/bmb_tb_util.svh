@@ -65,8 +65,9 @@
   task automatic host_consumer();
     bit [31:0] wptr;
     while (host_running) begin
-      cycles(2000 + $urandom_range(2000));
+      cycles(host_poll_cycles + $urandom_range(host_poll_cycles));
       if (!host_running) break;
+      if (host_paused) continue;
       reg_read("RING_WPTR", wptr);
       if (wptr > axi.wptr_records)
         fail($sformatf("RING_WPTR %0d ahead of the %0d records with OKAY responses", wptr,

@@ -28,7 +28,7 @@ if [ ! -x "$binary" ]; then
   verdict "no simulator binary $binary"
 fi
 start=$(date +%s)
-"$binary" +TEST="$test" +verilator+rand+reset+2 "$@" > "$log" 2>&1
+"$binary" +TEST="$test" "$@" > "$log" 2>&1
 status=$?
 echo "TIME $label $(( $(date +%s) - start )) s"
 grep -E '^(TEST|FIGURE|COVER|TB ERROR|PASS|FAIL)' "$log" | head -80

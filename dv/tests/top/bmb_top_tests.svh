@@ -608,6 +608,34 @@
 
   int unsigned slverr_cases;
 
+  task automatic expect_accepted(string name, bit [31:0] value);
+    bit [31:0] data;
+    bit slverr;
+    apb.transfer(1'b1, reg_addr(name, 0), value, 4'hF, data, slverr);
+    if (slverr) fail($sformatf("PSLVERR on %s = %0d, which is in range", name, value));
+    else sb.shadow_update(name, value, 0);
+    expect_unchanged(name, value);
+  endtask
+
+  // Each shot count on both sides of its limits (at least 1, the frame below 65,536 shots),
+  // with the other two at their reset values
+  task automatic check_shot_limits();
+    string names[3] = '{"COARSE_SHOTS", "GAP_SHOTS", "FINE_SHOTS"};
+    int unsigned reset_values[3] = '{400, 20, 1200};
+    int unsigned others;
+    for (int index = 0; index < 3; index++) begin
+      others = reset_values[0] + reset_values[1] + reset_values[2] - reset_values[index];
+      expect_slverr($sformatf("%s making the frame 65,536 shots", names[index]), 1'b1,
+                    reg_addr(names[index], 0), 65536 - others);
+      expect_unchanged(names[index], reset_values[index]);
+      expect_accepted(names[index], 65535 - others);
+      expect_slverr($sformatf("%s 0", names[index]), 1'b1, reg_addr(names[index], 0), 0);
+      expect_unchanged(names[index], 65535 - others);
+      expect_accepted(names[index], 1);
+      expect_accepted(names[index], reset_values[index]);
+    end
+  endtask
+
   task automatic check_slverr();
     bit [ApbAddrBits-1:0] holes[$] = '{16'h034, 16'h054, 16'h0A4, 16'h13C, 16'h1F4, 16'h0FFC, 16'h2000, 16'hFFFC};
     foreach (holes[index]) begin
@@ -630,6 +658,7 @@
     expect_slverr("COARSE_SHOTS 0", 1'b1, reg_addr("COARSE_SHOTS", 0), 0);
     expect_slverr("FINE_SHOTS making the frame 65,536 shots", 1'b1, reg_addr("FINE_SHOTS", 0), 65536 - 420);
     expect_unchanged("FINE_SHOTS", 1200);
+    check_shot_limits();
     expect_slverr("WINDOW_TICKS 16385", 1'b1, reg_addr("WINDOW_TICKS", 0), 16385);
     expect_slverr("FINE_SPAN 0", 1'b1, reg_addr("FINE_SPAN", 0), 0);
     expect_slverr("FINE_SPAN 9", 1'b1, reg_addr("FINE_SPAN", 0), 9);
@@ -815,6 +844,8 @@
       "marker_timeout": test_marker_timeout();
       "clip_fine": test_clip_fine();
       "reset_fine_lost_marker": test_reset_fine_lost_marker();
+      "reset_first": test_reset_first();
+      "ring_wrap": test_ring_wrap();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -1,0 +1,103 @@
+#!/usr/bin/env python3
+"""Proves waived mutants of mutants.tsv equivalent to the unmutated design with eqy.
+
+Each file dv/mutants/proofs/<id>.eqy is an eqy configuration in which @GOLD@ and @GATE@
+stand for a copy of rtl/ and a copy with row <id> applied, and @MACROS@ for the SRAM macro
+black boxes. A row counts as proved only when eqy exits 0 and reports the designs
+equivalent. A failed, undecided or timed-out proof fails the run.
+"""
+
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+import time
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_mutants  # noqa: E402
+
+REPO = run_mutants.REPO
+PROOFS = os.path.join("dv", "mutants", "proofs")
+MACROS = os.path.join("syn", "bmb_macros_bb.v")
+PROVED = "Successfully proved designs equivalent"
+
+
+def prove(args, row, config):
+    folder = os.path.abspath(os.path.join(args.build, row["id"]))
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    gold = os.path.join(folder, "gold")
+    gate = os.path.join(folder, "gate")
+    shutil.copytree(os.path.join(REPO, args.rtl), gold)
+    ok, message = run_mutants.apply_row(row, args.rtl, gate)
+    if not ok:
+        return "stale", message
+    text = open(config).read()
+    for key, value in (("@GOLD@", gold), ("@GATE@", gate),
+                       ("@MACROS@", os.path.join(REPO, MACROS))):
+        text = text.replace(key, value)
+    eqy_file = os.path.join(folder, f"{row['id']}.eqy")
+    with open(eqy_file, "w") as out:
+        out.write(text)
+    log_path = os.path.join(folder, "eqy.log")
+    with open(log_path, "w") as log:
+        proc = subprocess.Popen([args.eqy, "-f", "-j", str(args.jobs), "-d",
+                                 os.path.join(folder, "work"), eqy_file], cwd=folder,
+                                stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                start_new_session=True)
+        try:
+            code = proc.wait(timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, 9)
+            proc.wait()
+            return "timeout", f"stopped after {args.timeout:.0f} s, log {log_path}"
+    text = open(log_path, errors="replace").read()
+    if code == 0 and PROVED in text:
+        return "proved", f"log {log_path}"
+    return "not proved", f"eqy exit {code}, log {log_path}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--rtl", default="rtl")
+    parser.add_argument("--build", default="build/mutant_proofs")
+    parser.add_argument("--eqy", default="eqy")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=float, default=3600, help="wall clock seconds per proof")
+    parser.add_argument("--ids", nargs="*", help="prove only these rows")
+    args = parser.parse_args()
+    os.chdir(REPO)
+
+    if shutil.which(args.eqy) is None:
+        print(f"mutant-proofs: {args.eqy} is not on PATH")
+        return 1
+    rows = {row["id"]: row for row in run_mutants.read_table(args.table)}
+    configs = sorted(name for name in os.listdir(PROOFS) if name.endswith(".eqy"))
+    ids = [name[:-len(".eqy")] for name in configs]
+    if args.ids:
+        ids = [i for i in ids if i in args.ids]
+    if not ids:
+        print(f"mutant-proofs: no proofs to run in {PROOFS}")
+        return 1
+
+    failed = []
+    for row_id in ids:
+        if row_id not in rows:
+            print(f"{row_id}: no such row in {args.table}")
+            failed.append(row_id)
+            continue
+        start = time.monotonic()
+        verdict, note = prove(args, rows[row_id], os.path.join(PROOFS, row_id + ".eqy"))
+        print(f"{row_id} {verdict} in {time.monotonic() - start:.0f} s ({note})", flush=True)
+        if verdict != "proved":
+            failed.append(row_id)
+    print(f"mutant-proofs: {len(ids) - len(failed)} proved, {len(failed)} not proved"
+          + (f": {' '.join(failed)}" if failed else ""))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
