@@ -96,6 +96,8 @@
     $display("FIGURE reset_first STATUS.CLEARED seen at release + %0d", cleared_at - release_edge);
     if (cleared_at == 0 || cleared_at > release_edge + 2048 + 4 + 64)
       fail($sformatf("STATUS.CLEARED not set within 2,116 cycles of reset (STATUS 0x%08h)", data));
+    // IDLE is registered after CLEARED, so the read that first sees CLEARED may miss it
+    reg_read("STATUS", data);
     if (data != (StatusIdle | StatusCleared))
       fail($sformatf("STATUS 0x%08h after the power-up clear, expected IDLE and CLEARED", data));
   endtask
@@ -157,6 +159,13 @@
     repeat (hold) @(negedge clk);
     release_reset(release_edge);
     after_release(release_edge);
+    // Runs from further random states stop after the power-up clear
+    if ($test$plusargs("POWER_UP_ONLY")) begin
+      final_checks(1'b1);
+      $display("FIGURE reset_first edges with rst_ni low checked %0d, errors %0d",
+               reset_watch_edges, reset_watch_errors);
+      return;
+    end
     first_two_frames();
 
     // Once more in mid-traffic: the second frame's estimation runs, bursts are out. The host
