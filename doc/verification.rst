@@ -11,9 +11,12 @@ from the specification. The top-level testbench is the subject of this document.
 Environment
 -----------
 
-The testbench runs under Verilator with ``--timing``, classes and mailboxes, and no UVM. It
-starts from random initial state (``+verilator+rand+reset+2`` with a fixed seed). The clock
-is 450 MHz. ``rst_ni`` is pulled low a quarter period before the first clock edge, so every
+The testbench runs under Verilator with ``--timing``, classes and mailboxes, and no UVM.
+Every top-level run starts from random initial state. The simulators are compiled with
+``--x-assign unique --x-initial unique`` and every run gets ``+verilator+rand+reset+2
++verilator+seed+N``, where N is the test's fixed seed (``TB_TOP_SEED``), so every flop
+without a reset and every explicit X starts from a random value that the seed repeats. The
+clock is 450 MHz. ``rst_ni`` is pulled low a quarter period before the first clock edge, so every
 asynchronous reset with a falling edge behind it fires whatever the random state.
 
 The random state can also start the internal reset (the output of the reset synchronizer)
@@ -192,7 +195,8 @@ Records
    dropped. The drops must equal ``RING_DROP_FULL`` plus ``RING_DROP_FIFO``.
 
 Ring
-   A host process reads ``RING_WPTR`` every 2,000 to 4,000 cycles, fails if it is ahead of
+   A host process reads ``RING_WPTR`` every 2,000 to 4,000 cycles (150 to 300 in
+   ``test-top-ring_wrap``), fails if it is ahead of
    the records whose every beat has an OKAY response, and then writes it to ``RING_RPTR``.
    At the end ``RING_WPTR`` must equal those records up to the first error response, and
    ``RING_SENT`` all OKAY records.
@@ -251,9 +255,12 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        against the double-precision model
      - range within 2 mm
    * - ``test-top-registers``
-     - Every register and table at its reset value, 38 PSLVERR cases, a storm, the full
-       queue and LOST, a vector 0 to 3 cycles before a pop on a full queue
-     - :doc:`registers`
+     - Every register and table at its reset value, 44 PSLVERR cases, a storm, the full
+       queue and LOST, a vector 0 to 3 cycles before a pop on a full queue. Each shot count
+       is written on both sides of its limits with the other two at their reset values: 0
+       and the value that makes the frame 65,536 shots are refused with the old value kept,
+       1 and the value that makes it 65,535 shots are taken and read back.
+     - :doc:`registers` (Range checks)
    * - ``test-top-irq_clear``
      - A parity event whose ``EVENT_STATUS`` bit is set meets the host's W1C write of that
        bit in the cycle it takes effect, and one cycle before and after
@@ -263,6 +270,13 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
      - A 16-record ring with no reader (threshold and overflow vectors, drop counter), then
        SLVERR on the first burst of a fresh ring (halt, RING_ERROR)
      - :doc:`result_store`
+   * - ``test-top-ring_wrap``
+     - A 64-record ring read by a fast host through five frames, so both pointers pass the
+       ring end four times, then the host stops with ``RING_RPTR`` in the middle of the
+       ring and the ring fills
+     - :doc:`result_store` (Placing records): no drop while the host keeps up, then
+       ``RING_WPTR`` equal to the last ``RING_RPTR`` plus 64 and every later record in
+       ``RING_DROP_FULL`` or ``RING_DROP_FIFO``, RING_OVERFLOW set
    * - ``test-top-abort``
      - A backward jump in the coarse phase, a forward jump beyond ``SEQ_LIMIT`` in the gap
        with the search running, a backward jump in the fine phase; markers pause for
@@ -299,6 +313,20 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
      - :doc:`interface` (Clock and reset): the read returns 400 without PSLVERR,
        ``REJ_PHASE`` 2 and ``ACCEPTED`` 0, records resume, ``SHOTS_LOST`` and
        ``DEGRADED_FRAMES`` 0
+   * - ``test-top-reset_first``
+     - Power-up from random state with ``rst_ni`` low for 2 to 32 cycles and both lanes
+       busy, then a reset of 1 to 31 cycles in mid-traffic while the second frame's
+       estimation runs. After each release a read of ``COARSE_SHOTS`` and events on both
+       lanes in the first cycle, ``STATUS`` and every counter, ``RING_WPTR`` and
+       ``IRQ_STATUS`` read zero, ``STATUS.CLEARED`` still low 1,800 cycles after the
+       release, then two frames. The power-up part runs again from the random states of
+       seeds 2 to 129 (``dv/tests/cases/reset_first_power_up_seeds.txt``), because one run
+       draws one power-up state.
+     - :doc:`interface` (Clock and reset) and :doc:`sequencer` (Power-up): AXI valid,
+       BREADY, PREADY, PSLVERR and ``irq_o`` low at every edge with ``rst_ni`` low from the
+       first, the read ends one cycle after its setup phase with 400, ``REJ_PHASE`` 2,
+       ``STATUS.CLEARED`` within 2,116 cycles, no record and no AXI request during the first
+       frame, all 128 records of frame 0 by the gap of the second, ``irq_o`` never high
    * - ``test-top-clip_fine``
      - Two events every cycle into fine bin 65 of pixel 9 through a 1,200-shot fine phase
        (the coarse phase gets the same stream, so the window is placed there)
@@ -339,7 +367,7 @@ Seed 1, every assertion on.
        retry with the background moved by one step, all for a confidence one step apart
      - within 2 mm
    * - ``test-top-registers``
-     - event to ``irq_o`` 5 cycles, IRQ_VECTOR setup phase to ``irq_o`` low 2 cycles; 38
+     - event to ``irq_o`` 5 cycles, IRQ_VECTOR setup phase to ``irq_o`` low 2 cycles; 44
        PSLVERR cases; on a full queue a vector three or two cycles before a pop is dropped
        with LOST set, one cycle before or in the pop's cycle it is queued
      -
@@ -359,6 +387,17 @@ Seed 1, every assertion on.
    * - ``test-top-reset_fine_lost_marker``
      - ``COARSE_SHOTS`` 400 without PSLVERR, ``REJ_PHASE`` 2, ``ACCEPTED`` 0, 256 records
        after reset, ``SHOTS_LOST`` and ``DEGRADED_FRAMES`` 0
+     - as specified
+   * - ``test-top-ring_wrap``
+     - 256 records through the 64-record ring with no drop (``RING_WPTR`` 256); the host
+       stopped at ``RING_RPTR`` 272 (slot 16), then ``RING_WPTR`` 336 and 304 of 640
+       records in ``RING_DROP_FULL``
+     - as specified
+   * - ``test-top-reset_first``
+     - the read in the first cycle after each release ends at release + 4 with 400 and no
+       PSLVERR, ``REJ_PHASE`` 2, ``STATUS.CLEARED`` seen 2,066 and 2,067 cycles after the
+       two releases, 128 records of frame 0 by the gap of the second frame, 31 edges with
+       ``rst_ni`` low checked; the 128 power-up runs pass
      - as specified
    * - ``test-top-smoke``
      - 384 records, every one equal to the reference model; one lost marker gives
@@ -478,3 +517,80 @@ When the last-good table is built, its tests must include these cases from
 sweep, and a read at tick 65,636, which must return STALE and never data (R11); a marked
 entry with two flipped bits, which must never read as good; and a stuck address bit in one
 macro column of the table, injected per column, which must read CORRUPT (R12).
+
+Mutation testing
+----------------
+
+The mutants are deliberate test bugs. Each row of ``dv/mutants/mutants.tsv`` changes one
+line of the RTL (a flipped constant, a dropped reset, ``&&`` for ``||`` and so on) and names
+the test that exercises that line. ``make mutants`` applies every row to its own copy of
+``rtl/`` under ``build/mutants/<id>/`` and never touches the product RTL. Rows are drawn by
+``dv/mutants/draw_mutants.py`` from a committed random source and are only appended. A row
+leaves the table only when it no longer builds or its line is gone.
+
+For every row the runner elaborates the copy in slang, compiles it once through the
+``build-<name>`` target of the row's test and then runs that one test. A row may name
+several tests, separated by spaces, when it needs all of them to be caught. No row does so
+today. Before the rows, every test named in the table runs once on an unmutated copy, all
+of them sharing one build folder, so a test that already fails cannot make its rows look
+killed. A mutation run passes ``MUTANT=1``, which compiles every simulator without C++
+optimization, and empties ``TB_TOP_KNOWN_FAIL``, so no known failure hides a kill.
+``MUTANT_JOBS`` rows (default ``NPROC``) run side by side with ``NPROC / MUTANT_JOBS`` cores
+each, and ``MUTANT_IDS`` picks rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Verdict
+     - Meaning
+   * - killed
+     - the test failed: a check, an assertion or the cycle watchdog
+   * - survived
+     - the test passed with the mutant in place
+   * - build-error
+     - slang or the ``build-<name>`` target failed; not a kill
+   * - timeout
+     - a step ran past ``MUTANT_TIMEOUT`` seconds of wall clock (900 by default); not a
+       kill
+   * - stale
+     - the row's old text is no longer in its file
+   * - baseline
+     - the test fails on the unmutated RTL, so the row proves nothing
+
+A survivor is waived only with a reason in the table's waiver column, which for an
+equivalent mutant names its proof where there is one. ``make mutant-proofs`` reruns the
+proofs, one eqy configuration per row in ``dv/mutants/proofs/``, and fails unless eqy reports
+every one equivalent. A survivor that still needs a test or a proof is listed with its reason
+in ``dv/mutants/known_survivors.tsv`` and in the README's known issues. The last line of the
+run counts the rows that were killed, waived, known survivors and other, and the run fails
+when any other row is left.
+
+Targets
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Rows
+   * - ``test-accum``
+     - M0001 to M0005, M0016 to M0018
+   * - ``test-fine``
+     - M0006 to M0008, M0019 to M0022
+   * - ``test-top-smoke``
+     - M0010 to M0014, M0023, M0028, M0030
+   * - ``test-top-registers``
+     - M0009, M0024, M0025, M0027
+   * - ``test-top-reset_first``
+     - M0015, M0029
+   * - ``test-top-ring_wrap``
+     - M0026
+
+M0015 removes the reset of the sequencer's scan tracker. It shows only when the power-up
+state leaves the tracker running with no scan seen and the scan engine idle, which the
+random state rarely produces, because the engine's busy flag is itself random and usually
+set. Of the 128 extra power-up seeds of ``test-top-reset_first`` (2 to 129), seed 77 gives
+that state, and the tracker then blocks the power-up clear of one half. With the reset in
+place every seed passes.

@@ -33,6 +33,11 @@ def prove(args, row, config):
     ok, message = run_mutants.apply_row(row, args.rtl, gate)
     if not ok:
         return "stale", message
+    differing = [name for name in sorted(os.listdir(gold))
+                 if open(os.path.join(gold, name), "rb").read()
+                 != open(os.path.join(gate, name), "rb").read()]
+    if differing != [os.path.basename(row["file"])]:
+        return "not proved", f"the copies differ in {differing or 'nothing'}"
     text = open(config).read()
     for key, value in (("@GOLD@", gold), ("@GATE@", gate),
                        ("@MACROS@", os.path.join(REPO, MACROS))):
@@ -68,6 +73,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=float, default=3600, help="wall clock seconds per proof")
     parser.add_argument("--ids", nargs="*", help="prove only these rows")
+    parser.add_argument("--proofs", default=PROOFS, help="folder of the eqy configurations")
     args = parser.parse_args()
     os.chdir(REPO)
 
@@ -75,12 +81,12 @@ def main():
         print(f"mutant-proofs: {args.eqy} is not on PATH")
         return 1
     rows = {row["id"]: row for row in run_mutants.read_table(args.table)}
-    configs = sorted(name for name in os.listdir(PROOFS) if name.endswith(".eqy"))
+    configs = sorted(name for name in os.listdir(args.proofs) if name.endswith(".eqy"))
     ids = [name[:-len(".eqy")] for name in configs]
     if args.ids:
         ids = [i for i in ids if i in args.ids]
     if not ids:
-        print(f"mutant-proofs: no proofs to run in {PROOFS}")
+        print(f"mutant-proofs: no proofs to run in {args.proofs}")
         return 1
 
     failed = []
@@ -90,7 +96,7 @@ def main():
             failed.append(row_id)
             continue
         start = time.monotonic()
-        verdict, note = prove(args, rows[row_id], os.path.join(PROOFS, row_id + ".eqy"))
+        verdict, note = prove(args, rows[row_id], os.path.join(args.proofs, row_id + ".eqy"))
         print(f"{row_id} {verdict} in {time.monotonic() - start:.0f} s ({note})", flush=True)
         if verdict != "proved":
             failed.append(row_id)
