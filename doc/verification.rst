@@ -420,6 +420,11 @@ each. ``test-top-throughput`` simulates 5.3 million cycles at two events a cycle
 s alone), because every named stream needs its own full 400-shot coarse phase. The other
 tests take 30 s or less each, ``test-top-clip_fine`` (1.46 million cycles) about 25 s.
 
+``test-top-reset_first`` and ``test-top-ring_wrap`` were added after that run and are not in
+its figures. Alone, on one core of the shared machine, ``make test-top-reset_first`` took
+69 s (11 s for the full run and the rest for the 128 power-up runs) and
+``make test-top-ring_wrap`` 30 s.
+
 Cover points
 ------------
 
@@ -533,8 +538,11 @@ For every row the runner elaborates the copy in slang, compiles it once through 
 several tests, separated by spaces, when it needs all of them to be caught. No row does so
 today. Before the rows, every test named in the table runs once on an unmutated copy, all
 of them sharing one build folder, so a test that already fails cannot make its rows look
-killed. A mutation run passes ``MUTANT=1``, which compiles every simulator without C++
-optimization, and empties ``TB_TOP_KNOWN_FAIL``, so no known failure hides a kill.
+killed. A mutation run passes ``MUTANT=1``, which compiles the top-level simulator without
+C++ optimization, and empties ``TB_TOP_KNOWN_FAIL``, so no known failure hides a kill. The
+unit testbenches keep their optimization. Compiled without it, the accumulator's three
+builds took 152 s instead of 250 s on one core, but one run of its testbench then took
+126 s, and ``test-accum`` makes four runs.
 ``MUTANT_JOBS`` rows (default ``NPROC``) run side by side with ``NPROC / MUTANT_JOBS`` cores
 each, and ``MUTANT_IDS`` picks rows.
 
@@ -581,8 +589,10 @@ Targets
      - M0006 to M0008, M0019 to M0022
    * - ``test-top-smoke``
      - M0010 to M0014, M0023, M0028, M0030
+   * - ``test-top-ring``
+     - M0009
    * - ``test-top-registers``
-     - M0009, M0024, M0025, M0027
+     - M0024, M0025, M0027
    * - ``test-top-reset_first``
      - M0015, M0029
    * - ``test-top-ring_wrap``
@@ -594,3 +604,32 @@ random state rarely produces, because the engine's busy flag is itself random an
 set. Of the 128 extra power-up seeds of ``test-top-reset_first`` (2 to 129), seed 77 gives
 that state, and the tracker then blocks the power-up clear of one half. With the reset in
 place every seed passes.
+
+Continuous integration
+----------------------
+
+``.ci/run`` runs four stages in turn, each a make target, and prints the wall time of each
+(``.ci/run: stage lint passed in <seconds> s``) and a summary of all four at the end. A
+failing stage does not stop the later ones, and the run fails if any stage failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Stage
+     - Contents
+   * - ``make lint``
+     - Verilator ``-Wall`` with the waivers of ``dv/lint/verilator.vlt``, the reset-use
+       pass and slang ``-Wextra``, each on the three builds
+   * - ``make test``
+     - every unit and top-level test, ``TEST_JOBS`` at a time
+   * - ``make elab``
+     - Yosys elaboration of the default build
+   * - ``make mutants``
+     - every row of the mutation table
+
+The ``-Wall`` pass waives SYNCASYNCNET, because every assertion's ``disable iff (!rst_ni)``
+reads the reset synchronously. The reset-use pass (``lint-reset-<build>``) defines
+``SYNTHESIS``, which removes the assertions from every module, does not read the waiver file
+and fails on any SYNCASYNCNET warning, so a synchronous use of ``rst_ni`` or of the internal
+reset in logic still fails lint. It needs no change to the RTL.

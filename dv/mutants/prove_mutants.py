@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
-"""Proves waived mutants of mutants.tsv equivalent to the unmutated design with eqy.
+"""Proves waived mutants of mutants.tsv equivalent to the unmutated design.
 
-Each file dv/mutants/proofs/<id>.eqy is an eqy configuration in which @GOLD@ and @GATE@
-stand for a copy of rtl/ and a copy with row <id> applied, and @MACROS@ for the SRAM macro
-black boxes. A row counts as proved only when eqy exits 0 and reports the designs
-equivalent. A failed, undecided or timed-out proof fails the run.
+Each file dv/mutants/proofs/<id>.eqy (eqy) or <id>.sby (SymbiYosys) is a configuration in
+which @GOLD@ and @GATE@ stand for a copy of rtl/ and a copy with row <id> applied, and
+@MACROS@ for the SRAM macro black boxes. A row counts as proved only when the tool exits 0
+and reports the designs equivalent (eqy) or the properties proved (SymbiYosys). A failed,
+undecided or timed-out proof fails the run.
 """
 
 import argparse
@@ -20,7 +21,7 @@ import run_mutants  # noqa: E402
 REPO = run_mutants.REPO
 PROOFS = os.path.join("dv", "mutants", "proofs")
 MACROS = os.path.join("syn", "bmb_macros_bb.v")
-PROVED = "Successfully proved designs equivalent"
+PROVED = {".eqy": "Successfully proved designs equivalent", ".sby": "DONE (PASS, rc=0)"}
 
 
 def prove(args, row, config):
@@ -42,13 +43,14 @@ def prove(args, row, config):
     for key, value in (("@GOLD@", gold), ("@GATE@", gate),
                        ("@MACROS@", os.path.join(REPO, MACROS))):
         text = text.replace(key, value)
-    eqy_file = os.path.join(folder, f"{row['id']}.eqy")
-    with open(eqy_file, "w") as out:
+    kind = os.path.splitext(config)[1]
+    job_file = os.path.join(folder, row["id"] + kind)
+    with open(job_file, "w") as out:
         out.write(text)
-    log_path = os.path.join(folder, "eqy.log")
+    tool = [args.eqy, "-f", "-j", str(args.jobs)] if kind == ".eqy" else [args.sby, "-f"]
+    log_path = os.path.join(folder, kind[1:] + ".log")
     with open(log_path, "w") as log:
-        proc = subprocess.Popen([args.eqy, "-f", "-j", str(args.jobs), "-d",
-                                 os.path.join(folder, "work"), eqy_file], cwd=folder,
+        proc = subprocess.Popen(tool + ["-d", os.path.join(folder, "work"), job_file], cwd=folder,
                                 stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                                 start_new_session=True)
         try:
@@ -58,7 +60,7 @@ def prove(args, row, config):
             proc.wait()
             return "timeout", f"stopped after {args.timeout:.0f} s, log {log_path}"
     text = open(log_path, errors="replace").read()
-    if code == 0 and PROVED in text:
+    if code == 0 and PROVED[kind] in text:
         return "proved", f"log {log_path}"
     return "not proved", f"eqy exit {code}, log {log_path}"
 
@@ -70,6 +72,7 @@ def main():
     parser.add_argument("--rtl", default="rtl")
     parser.add_argument("--build", default="build/mutant_proofs")
     parser.add_argument("--eqy", default="eqy")
+    parser.add_argument("--sby", default="sby")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=float, default=3600, help="wall clock seconds per proof")
     parser.add_argument("--ids", nargs="*", help="prove only these rows")
@@ -77,12 +80,14 @@ def main():
     args = parser.parse_args()
     os.chdir(REPO)
 
-    if shutil.which(args.eqy) is None:
-        print(f"mutant-proofs: {args.eqy} is not on PATH")
-        return 1
+    for tool in (args.eqy, args.sby):
+        if shutil.which(tool) is None:
+            print(f"mutant-proofs: {tool} is not on PATH")
+            return 1
     rows = {row["id"]: row for row in run_mutants.read_table(args.table)}
-    configs = sorted(name for name in os.listdir(args.proofs) if name.endswith(".eqy"))
-    ids = [name[:-len(".eqy")] for name in configs]
+    configs = {os.path.splitext(name)[0]: name for name in sorted(os.listdir(args.proofs))
+               if os.path.splitext(name)[1] in PROVED}
+    ids = sorted(configs)
     if args.ids:
         ids = [i for i in ids if i in args.ids]
     if not ids:
@@ -96,7 +101,7 @@ def main():
             failed.append(row_id)
             continue
         start = time.monotonic()
-        verdict, note = prove(args, rows[row_id], os.path.join(args.proofs, row_id + ".eqy"))
+        verdict, note = prove(args, rows[row_id], os.path.join(args.proofs, configs[row_id]))
         print(f"{row_id} {verdict} in {time.monotonic() - start:.0f} s ({note})", flush=True)
         if verdict != "proved":
             failed.append(row_id)

@@ -69,16 +69,20 @@ The test command, which CI runs on a clean clone, is
 .ci/run
 ```
 
-It installs NumPy and SciPy into a virtual environment under `build/` and runs
-`make lint test elab mutants`. Verilator 5.052, slang, Yosys 0.69 with read_slang and
-Python 3.11 must be on the path.
+It installs NumPy and SciPy into a virtual environment under `build/` and then runs the
+stages `make lint`, `make test`, `make elab` and `make mutants` in turn. Each stage prints
+its wall time as a line `.ci/run: stage <name> passed in <seconds> s`, and a summary
+follows at the end. A failing stage does not stop the later ones, and the run fails if any
+stage failed. Verilator 5.052, slang, Yosys 0.69 with read_slang and Python 3.11 must be on the
+path, and `make mutant-proofs` also needs eqy and SymbiYosys.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on each of the three builds (waivers in `dv/lint/verilator.vlt`, each with its reason) |
+| `make lint` | Verilator `-Wall`, a Verilator pass with `SYNTHESIS` defined that fails on any synchronous use of an asynchronous reset, and slang, on each of the three builds (waivers in `dv/lint/verilator.vlt`, each with its reason) |
 | `make test` | every unit and top-level test (list in `dv/tests/Makefile.inc`) |
 | `make elab` | Yosys reads the default build and fails on latches, loops, undriven or multiply driven nets |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each compiled once and run against its own test, `MUTANT_JOBS` at a time (`doc/verification.rst`, Mutation testing) |
+| `make mutant-proofs` | the equivalence proofs behind waived test bugs, `dv/mutants/proofs/` (outside CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 450 MHz (outside CI) |
 
 ## Measured results
@@ -129,12 +133,14 @@ decision (see the fine estimator's Testbench files section). The range must stil
   with four read ports and the loss counters with three update ports.
 - The maintenance port waits behind accumulation, clear and scan, so under continuous
   traffic to one word it can wait without bound. It is meant for an idle block.
-- Seven of the 30 deliberate test bugs survive and still need a test or a proof of
-  equivalence: M0003, M0015, M0024, M0026, M0027, M0029 and M0030, four of them flips or
-  removals of reset values. They are listed with their reasons in
-  `dv/mutants/known_survivors.tsv`, which `make mutants` reports without failing. Two more
-  survivors are waived as equivalent in the table (M0008, M0010). In the last full run 21
-  of 30 were killed (11 of 15 control, 10 of 15 data), counting M0001, which the maintenance
-  handshake assertion added after that run kills.
-- `.ci/run` takes longer than the ten-minute aim: 29 minutes on an eight-core machine, most
-  of it the mutants, because each top-level mutant compiles the whole design.
+- One of the 30 deliberate test bugs survives without a waiver: M0029, a flipped reset value
+  of the sequencer's frame-end flag. Every use of that flag in the first cycle after reset
+  is gated by state that reset leaves idle, so it looks equivalent, but that is not proved.
+  It is listed with its reason in `dv/mutants/known_survivors.tsv`, which `make mutants`
+  reports without failing. Three survivors are waived as equivalent in the table: M0008
+  and M0010 by argument, and M0030 by an eqy proof of the default build
+  (`make mutant-proofs`), which does not cover the small build. M0015 is caught only from
+  one random power-up state among the 128 extra seeds of `make test-top-reset_first`.
+- `.ci/run` has not been timed since the mutation runner was changed (see
+  `doc/verification.rst`, Mutation testing, for the measured rows and the estimate). Before
+  that change it took 40 minutes on an eight-core machine, 25 of them the mutants.
