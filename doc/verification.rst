@@ -4,9 +4,9 @@ Verification
 We check the block at two levels. The accumulator and the fine estimator, the two hardest
 units, have testbenches of their own (``make test-accum`` and ``make test-fine``, described
 in :doc:`accumulator` and :doc:`fine`). Everything else is checked at the top level, where a
-SystemVerilog testbench drives ``bmb_tcspc`` through its ports exactly as a sensor, a host and
-a DRAM would, and compares what comes out with a transaction-level reference model written
-from the specification. The top-level testbench is the subject of this document.
+SystemVerilog testbench drives ``bmb_tcspc`` through its ports exactly as a sensor, a host
+and a DRAM would, and compares what comes out with a transaction-level reference model
+written from the specification. The top-level testbench is the subject of this document.
 
 Environment
 -----------
@@ -16,8 +16,8 @@ Every top-level run starts from random initial state. The simulators are compile
 ``--x-assign unique --x-initial unique`` and every run gets ``+verilator+rand+reset+2
 +verilator+seed+N``, where N is the test's fixed seed (``TB_TOP_SEED``), so every flop
 without a reset and every explicit X starts from a random value that the seed repeats. The
-clock is 450 MHz. ``rst_ni`` is pulled low a quarter period before the first clock edge, so every
-asynchronous reset with a falling edge behind it fires whatever the random state.
+clock is 450 MHz. ``rst_ni`` is pulled low a quarter period before the first clock edge, so
+every asynchronous reset with a falling edge behind it fires whatever the random state.
 
 The random state can also start the internal reset (the output of the reset synchronizer)
 low. It then has no falling edge, and the flops behind it are reset only by the first rising
@@ -25,8 +25,9 @@ edge of the clock, as :doc:`interface` (Clock and reset) allows. At that edge an
 sampled is random, so the testbench switches assertions off at time 0 (``$assertoff``) and
 back on once the first rising edge with ``rst_ni`` low has passed (``$asserton``). Its own
 checks of the outputs in reset (no AXI valid or BREADY, no PREADY, ``irq_o`` low while
-``rst_ni`` is low) and the channel monitor start from the second edge as well. A run with
-``+verilator+noassert`` keeps the design's assertions off throughout.
+``rst_ni`` is low) and the channel monitor start from the second edge as well.
+``test-top-reset_first`` checks the outputs from the first edge, a quarter period after it.
+A run with ``+verilator+noassert`` keeps the design's assertions off throughout.
 
 .. list-table::
    :header-rows: 1
@@ -156,11 +157,11 @@ phase that events belong to comes from the testbench's own frame tracker, which 
 markers it sent through the rules of :doc:`interface` and :doc:`sequencer`. Calibration
 values come from a shadow of the registers the test wrote, never from the design.
 
-The double-precision model ``dv/model/bmb_fine_model.py`` bounds the accuracy. The model test
-writes every record, with its context and fine counts, in the fine estimator's case-file
-format, and ``bmb_top_model_check.py`` compares the single-target pixels with the model by
-the rules of :doc:`fine` (Comparison), the retry with the background moved by one Q.8 step
-included.
+The double-precision model ``dv/model/bmb_fine_model.py`` bounds the accuracy. The model
+test writes every record, with its context and fine counts, in the fine estimator's
+case-file format, and ``bmb_top_model_check.py`` compares the single-target pixels with the
+model by the rules of :doc:`fine` (Comparison), the retry with the background moved by one
+Q.8 step included.
 
 Checkers
 --------
@@ -411,14 +412,18 @@ Run time
 ~~~~~~~~
 
 The whole top-level set (every target above) was run with ``make test TEST_JOBS=2 NPROC=2``
-from an empty build folder, pinned to two cores of the development machine, which other
-jobs were sharing at the time. It took 10 min 37 s of wall time and 836 s of CPU time (with
-four frames in ``test-top-model``, now three), so on two free cores it needs about 7 min. That is above the 6 min we aim at, and most of it
-cannot be cut without dropping a check. The compile of the default build takes about 150 s
-of CPU time, and the small and wide builds, compiled without C++ optimization, about 55 s
-each. ``test-top-throughput`` simulates 5.3 million cycles at two events a cycle (100 to 110
-s alone), because every named stream needs its own full 400-shot coarse phase. The other
-tests take 30 s or less each, ``test-top-clip_fine`` (1.46 million cycles) about 25 s.
+from an empty build folder, pinned to two cores of the development machine, which other jobs
+were sharing at the time. It took 10 min 37 s of wall time and 836 s of CPU time (with four
+frames in ``test-top-model``, now three), so on two free cores it needs about 7 min. That is
+above the 6 min we aim at, and most of it cannot be cut without dropping a check. The
+compile of the default build takes about 150 s of CPU time, and the small and wide builds,
+compiled without C++ optimization, about 55 s each. ``test-top-throughput`` simulates 5.3
+million cycles at two events a cycle (100 to 110 s alone), because every named stream needs
+its own full 400-shot coarse phase. The other tests take 30 s or less each,
+``test-top-clip_fine`` (1.46 million cycles) about 25 s.
+
+That run predates the random-state compile flags. With them, ``make build-top-0 NPROC=2``
+took 225 s of wall time and 267 s of CPU time on two shared cores.
 
 ``test-top-reset_first`` and ``test-top-ring_wrap`` were added after that run and are not in
 its figures. Alone, on one core of the shared machine, ``make test-top-reset_first`` took
@@ -543,6 +548,7 @@ C++ optimization, and empties ``TB_TOP_KNOWN_FAIL``, so no known failure hides a
 unit testbenches keep their optimization. Compiled without it, the accumulator's three
 builds took 152 s instead of 250 s on one core, but one run of its testbench then took
 126 s, and ``test-accum`` makes four runs.
+
 ``MUTANT_JOBS`` rows (default ``NPROC``) run side by side with ``NPROC / MUTANT_JOBS`` cores
 each, and ``MUTANT_IDS`` picks rows.
 
@@ -568,11 +574,11 @@ each, and ``MUTANT_IDS`` picks rows.
 
 A survivor is waived only with a reason in the table's waiver column, which for an
 equivalent mutant names its proof where there is one. ``make mutant-proofs`` reruns the
-proofs, one eqy configuration per row in ``dv/mutants/proofs/``, and fails unless eqy reports
-every one equivalent. A survivor that still needs a test or a proof is listed with its reason
-in ``dv/mutants/known_survivors.tsv`` and in the README's known issues. The last line of the
-run counts the rows that were killed, waived, known survivors and other, and the run fails
-when any other row is left.
+proofs, one eqy (or SymbiYosys) configuration per row in ``dv/mutants/proofs/``, and fails
+unless every one is reported equivalent. A survivor that still needs a test or a proof is
+listed with its reason in ``dv/mutants/known_survivors.tsv`` and in the README's known
+issues. The last line of the run counts the rows that were killed, waived, known survivors
+and other, and the run fails when any other row is left.
 
 Targets
 ~~~~~~~
@@ -604,6 +610,67 @@ random state rarely produces, because the engine's busy flag is itself random an
 set. Of the 128 extra power-up seeds of ``test-top-reset_first`` (2 to 129), seed 77 gives
 that state, and the tracker then blocks the power-up clear of one half. With the reset in
 place every seed passes.
+
+Rows run on this version
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every row whose target changed with the per-row targets was run with
+``dv/mutants/run_mutants.py --ids ...`` (the script behind ``make mutants``), together with
+M0003, M0006 and M0016, 18 rows in all. 15 were killed: M0003, M0006, M0009, M0011 to M0016
+and M0023 to M0028. M0010 and M0030 survived and are waived. M0029 survived and is a known
+survivor (reason in ``dv/mutants/known_survivors.tsv``). The unit rows M0001, M0002, M0004,
+M0005, M0007, M0008 and M0017 to M0022 kept their targets and were not run again. With their
+verdicts from the last full run (M0008 waived, the others killed, M0001 by the maintenance
+handshake assertion added after it), 26 of the 30 rows are killed (13 of 15 control, 13 of
+15 data), three are waived and one is a known survivor. ``make mutant-proofs`` proved M0030.
+As a check that the proof can fail, the same configuration was run on a change of the
+table's read data for pixels inside the build, and eqy reported it not equivalent.
+
+Run time
+~~~~~~~~
+
+A full ``make mutants`` was not run on this version. Three rows were timed with the
+previous runner and with this one, each time on two cores of the development machine while
+other jobs shared it, without the baseline step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Row
+     - Target
+     - Previous runner (one row at a time on two cores)
+     - This runner (two rows side by side, one core each)
+   * - M0016
+     - ``test-accum``
+     - 131 s
+     - 250 s build, 16 s test
+   * - M0012
+     - smoke, ring, corners, ecc, turnaround, registers before; ``test-top-smoke`` now
+     - 141 s
+     - 83 s build, 0 s test
+   * - M0024
+     - as M0012 before; ``test-top-registers`` now
+     - 215 s
+     - 79 s build, 1 s test
+
+The previous runner took 487 s for the three rows, using both cores throughout (974
+core-seconds). This one took 266 s of wall time and 429 core-seconds. A top-level row now
+costs one compile of 77 to 96 s on one core without C++ optimization and one test, which
+runs four to nine times slower than with optimization: ``test-top-smoke`` 78 to 88 s,
+``test-top-registers`` 1 to 11 s, ``test-top-ring`` 96 s, ``test-top-ring_wrap`` 149 s and
+``test-top-reset_first`` up to 213 s with all 128 power-up runs. Kills often come in the
+first second, through an assertion. A unit row costs 250 s of compile plus its test for the
+accumulator and 52 s plus its test for the fine estimator.
+
+The 15 top-level rows, all timed on this version, took 2,316 core-seconds. Taking 266 s for
+every accumulator row and 60 to 300 s for every fine row (only M0006 was timed, at 56 s),
+the 30 rows need about 4,900 to 6,500 core-seconds. On eight cores with ``MUTANT_JOBS`` 8
+that is an estimate of 10 to 14 min for the rows, plus the baseline step, against the 25 min
+that the mutants took in ``.ci/run`` with the previous runner. This is an estimate from a
+loaded machine, not a measurement of ``make mutants``. The baseline step of one run of 11
+rows took 826 s on two cores, most of it the accumulator's testbench, which that run still
+compiled without optimization.
 
 Continuous integration
 ----------------------

@@ -135,7 +135,8 @@ decision (see the fine estimator's Testbench files section). The range must stil
   traffic to one word it can wait without bound. It is meant for an idle block.
 - One of the 30 deliberate test bugs survives without a waiver: M0029, a flipped reset value
   of the sequencer's frame-end flag. Every use of that flag in the first cycle after reset
-  is gated by state that reset leaves idle, so it looks equivalent, but that is not proved.
+  is gated by state that reset leaves idle, so it looks equivalent, but a proof with
+  SymbiYosys was undecided after 600 s.
   It is listed with its reason in `dv/mutants/known_survivors.tsv`, which `make mutants`
   reports without failing. Three survivors are waived as equivalent in the table: M0008
   and M0010 by argument, and M0030 by an eqy proof of the default build
