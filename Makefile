@@ -68,7 +68,8 @@ test:
 	$(PYTHON) dv/tests/run_tests.py --make "$(MAKE)" --build $(BUILD) --jobs $(TEST_JOBS) $(TESTS)
 
 # Mutation testing: the rows of dv/mutants/mutants.tsv, each compiled once from a mutated
-# copy of rtl/ and run against its own target, MUTANT_JOBS rows at a time on NPROC cores
+# copy of rtl/ and run against its own target, MUTANT_JOBS rows at a time on NPROC cores.
+# The runner gets a plain "make", not $(MAKE), so that make -n only prints this line.
 MUTANT_JOBS    ?= $(NPROC)
 MUTANT_TIMEOUT ?= 900
 MUTANT_IDS     ?=
@@ -76,7 +77,7 @@ MUTANT_IDS     ?=
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --rtl $(RTL) \
 	  --build $(BUILD)/mutants --cores $(NPROC) --jobs $(MUTANT_JOBS) \
-	  --timeout $(MUTANT_TIMEOUT) --make "$(MAKE)" $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
+	  --timeout $(MUTANT_TIMEOUT) --make make $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
 # Equivalence proofs behind the waivers of mutants.tsv (dv/mutants/proofs/)
 mutant-proofs:

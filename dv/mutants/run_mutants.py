@@ -58,12 +58,18 @@ def read_known(path):
     return known
 
 
+# A make that calls this script passes its flags down (-n, -k, its job server); the rows'
+# makes must not inherit them
+CHILD_ENV = {key: value for key, value in os.environ.items()
+             if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+
+
 def run_cmd(cmd, log, timeout, cwd=REPO):
     """Runs cmd in a process group of its own; returns its exit code or None on time-out."""
     log.write(f"$ {' '.join(shlex.quote(c) for c in cmd)}\n")
     log.flush()
     proc = subprocess.Popen(cmd, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-                            stdin=subprocess.DEVNULL, start_new_session=True)
+                            stdin=subprocess.DEVNULL, start_new_session=True, env=CHILD_ENV)
     try:
         return proc.wait(timeout=timeout)
     except subprocess.TimeoutExpired:
@@ -75,7 +81,7 @@ def run_cmd(cmd, log, timeout, cwd=REPO):
 
 def has_target(make, target):
     probe = subprocess.run(shlex.split(make) + ["-n", target], cwd=REPO, capture_output=True,
-                           text=True, stdin=subprocess.DEVNULL)
+                           text=True, stdin=subprocess.DEVNULL, env=CHILD_ENV)
     return probe.returncode == 0
 
 
