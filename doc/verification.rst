@@ -337,7 +337,11 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
 Results
 ~~~~~~~
 
-Seed 1, every assertion on.
+Seed 1, every assertion on. The figures of ``test-top-registers``, ``test-top-ring_wrap``
+and ``test-top-reset_first`` were taken with the random-state compile flags of the
+Environment section, the others before them. With the flags every top-level target was run
+again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apart from
+``top-abort``, which fails for its known reason only.
 
 .. list-table::
    :header-rows: 1
