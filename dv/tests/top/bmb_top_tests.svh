@@ -880,6 +880,34 @@
   int unsigned slverr_cases;
   int unsigned accepted_cases;
 
+  task automatic expect_accepted(string name, bit [31:0] value);
+    bit [31:0] data;
+    bit slverr;
+    apb.transfer(1'b1, reg_addr(name, 0), value, 4'hF, data, slverr);
+    if (slverr) fail($sformatf("PSLVERR on %s = %0d, which is in range", name, value));
+    else sb.shadow_update(name, value, 0);
+    expect_unchanged(name, value);
+  endtask
+
+  // Each shot count on both sides of its limits (at least 1, the frame below 65,536 shots),
+  // with the other two at their reset values
+  task automatic check_shot_limits();
+    string names[3] = '{"COARSE_SHOTS", "GAP_SHOTS", "FINE_SHOTS"};
+    int unsigned reset_values[3] = '{400, 20, 1200};
+    int unsigned others;
+    for (int index = 0; index < 3; index++) begin
+      others = reset_values[0] + reset_values[1] + reset_values[2] - reset_values[index];
+      expect_slverr($sformatf("%s making the frame 65,536 shots", names[index]), 1'b1,
+                    reg_addr(names[index], 0), 65536 - others);
+      expect_unchanged(names[index], reset_values[index]);
+      expect_accepted(names[index], 65535 - others);
+      expect_slverr($sformatf("%s 0", names[index]), 1'b1, reg_addr(names[index], 0), 0);
+      expect_unchanged(names[index], 65535 - others);
+      expect_accepted(names[index], 1);
+      expect_accepted(names[index], reset_values[index]);
+    end
+  endtask
+
   task automatic check_slverr();
     bit [ApbAddrBits-1:0] holes[$] = '{16'h034, 16'h054, 16'h0B0, 16'h154, 16'h1F4, 16'h208,
                                        16'h220, 16'h0FFC, 16'h2C00, 16'h3400, 16'h3800,
@@ -923,6 +951,16 @@
     expect_unchanged("SEQ_LIMIT", 64);
     expect_slverr("MAX_AGE with PSTRB 4'h3", 1'b1, reg_addr("MAX_AGE", 2), 77, 4'h3);
     expect_unchanged("MAX_AGE", 16383, 2);
+    expect_slverr("COARSE_SHOTS 0", 1'b1, reg_addr("COARSE_SHOTS", 0), 0);
+    expect_slverr("FINE_SHOTS making the frame 65,536 shots", 1'b1, reg_addr("FINE_SHOTS", 0), 65536 - 420);
+    expect_unchanged("FINE_SHOTS", 1200);
+    check_shot_limits();
+    expect_slverr("WINDOW_TICKS 16385", 1'b1, reg_addr("WINDOW_TICKS", 0), 16385);
+    expect_slverr("FINE_SPAN 0", 1'b1, reg_addr("FINE_SPAN", 0), 0);
+    expect_slverr("FINE_SPAN 9", 1'b1, reg_addr("FINE_SPAN", 0), 9);
+    expect_unchanged("FINE_SPAN", 4);
+    expect_slverr("RING_SIZE 3", 1'b1, reg_addr("RING_SIZE", 0), 3);
+    expect_slverr("RING_SIZE 21", 1'b1, reg_addr("RING_SIZE", 0), 21);
     expect_slverr("RING_BASE not aligned to the ring", 1'b1, reg_addr("RING_BASE", 0), 32'h0000_0080);
     reg_write("RING_CTRL", RingCtrlEnable);
     expect_slverr("RING_BASE while the ring runs", 1'b1, reg_addr("RING_BASE", 0), 32'h0001_0000);
@@ -1325,6 +1363,8 @@
       "age_long": test_age_long();
       "snapshot": test_snapshot();
       "selftest_table": test_selftest_table();
+      "reset_first": test_reset_first();
+      "ring_wrap": test_ring_wrap();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
