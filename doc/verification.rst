@@ -525,7 +525,7 @@ Seed 1, every assertion on.
      - 518 reads in the first cycle after a reset (every LG word of 128 pixels and the six
        ``ERRLOG`` registers), all EMPTY, NO-SNAPSHOT or an empty log; in three pairs B was
        updated 420 to 610 cycles after its word-0 read and its words 1 to 3 still gave the
-       old entry; words 1 to 3 waited up to three cycles (known failure)
+       old entry; reads of words 1 to 3 with wait states 0 of 1,962 LG reads
      - words 1 to 3 without a wait state (R5)
    * - ``test-top-selftest_table``
      - ``SELFTEST_STATUS`` 0x0000_3F02, ``TABLE_UNCORRECTABLE`` +1, ``ECC_CORRECTED`` and
@@ -604,24 +604,12 @@ The ``COVER`` lines count what each run reached. Counts below are from the runs 
 Known failures
 --------------
 
-The tests below fail against the current design. They stay in ``make test`` and are listed
-in ``TB_TOP_KNOWN_FAIL`` in ``dv/tb/Makefile.inc`` with their reasons. Each still runs,
-prints its figures and its failure with the reason, and does not fail the run. A listed test
-that passes prints a note that it should be taken off the list. Each case names the section
-that decides it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 50 25
-
-   * - Tests
-     - Stimulus, expected, seen
-     - Decided by
-   * - ``top-snapshot``
-     - Reads of ``LG`` words 1 to 3. Expected no wait state. Seen up to three, on 1,182 of
-       the 1,186 reads of the run. Every word read has the expected value. :doc:`registers`
-       (Bus behaviour) now allows a few cycles, so one of the two documents must change.
-     - :doc:`interface`, Last-good table
+A test that fails against the current design stays in ``make test`` and is listed in
+``TB_TOP_KNOWN_FAIL`` in ``dv/tb/Makefile.inc`` with its reason and, in a table here, with
+its stimulus, the expected and the seen result and the section that decides it. Such a test
+still runs and prints its figures and its failure, but does not fail the run. A listed test
+that passes prints a note that it should be taken off the list. No test is listed at
+present.
 
 Not covered
 -----------
