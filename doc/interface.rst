@@ -897,9 +897,10 @@ and ``CTRL.ENABLE`` is low. Otherwise the write ends with ``PSLVERR``. While it 
    two table entries and expects EMPTY.
 
 It then sets one pass bit per check in ``SELFTEST_STATUS``, sets DONE, clears BUSY and
-raises the SELF_TEST event. The faults it finds are logged and counted and raise their
-events as any other fault would. Entries 0 and 1 of the last-good table are empty after a
-self-test.
+raises the SELF_TEST event. The histogram faults are found by maintenance reads, which
+report only in their response, so they change neither the error log nor the ECC counters.
+The corrupt table entry is counted in ``TABLE_UNCORRECTABLE`` and raises TABLE_ERROR, as a
+host read of it would. Entries 0 and 1 of the last-good table are empty after a self-test.
 
 Reset
 -----
