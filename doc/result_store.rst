@@ -352,13 +352,17 @@ Wrap sweep
 
 The sequencer pulses ``ts_sweep_i`` each time the timestamp crosses a multiple of 32,768
 ticks, in the first cycle of the new timestamp. The sweep takes ``timestamp_i`` of that
-cycle, the multiple of 32,768 just reached, as its sweep time and counts in ``SWEEPS``. In the next cycle it marks, at once, every record waiting in the input stage, the
-record queue, the commit point and the update queue whose age at the sweep time,
+cycle, the multiple of 32,768 just reached, as its sweep time and counts in ``SWEEPS``. Two
+cycles later it marks, at once, every record waiting in the input stage, the record queue,
+the commit point and the update queue whose age at the sweep time,
 ``(sweep time - record timestamp) mod 2^16``, is 16,384 ticks or more. A marked record keeps
 its mark. At the commit point it is dropped into ``RING_DROP_AGE``, also when the mark is set
 in the cycle of the decision. In the update queue it is discarded and never enters the table.
 Records already committed are not marked, because their age at commit was at most
-``MAX_AGE`` and their slots are taken.
+``MAX_AGE`` and their slots are taken. Every holder registers its record's age against the
+sweep time in the cycle before the mark, computed from the record it will hold in the mark
+cycle, so the mark pulse only gates flops. Without that register the subtract ran through
+the queue's head mux into the table port and missed 450 MHz by 645 ps.
 
 From the same cycle the sweep walks the table, pixel 0 to ``Cfg.Pixels - 1``, one per cycle.
 It reads every entry that is valid and not stale, corrects it, and sets its stale flop when

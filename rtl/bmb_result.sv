@@ -87,7 +87,9 @@ module bmb_result
   logic                               in_good_q;
   logic                               in_marked;
   logic                               in_stale;
+  logic         [         TsBits-1:0] in_next_stamp;
   logic         [         TsBits-1:0] in_sweep_age;
+  logic                               in_old_q;
   logic                               in_marked_q;
   logic                               res_fire;
 
@@ -135,7 +137,9 @@ module bmb_result
       in_stale_q  <= 1'b0;
       in_good_q   <= 1'b0;
       in_marked_q <= 1'b0;
+      in_old_q    <= 1'b0;
     end else begin
+      in_old_q    <= in_sweep_age >= TsBits'(StaleTicks);
       in_valid_q  <= res_fire;
       in_stale_q  <= res_i.stale;
       in_good_q   <= (res_i.body.status.cause == CauseNone) && !res_i.stale;
@@ -150,9 +154,10 @@ module bmb_result
     end
   end
 
-  assign in_sweep_age = sweep_ts - in_record_q.body.timestamp;
-  assign in_marked = sweep_mark && in_valid_q && !in_stale_q
-      && (in_sweep_age >= TsBits'(StaleTicks));
+  // The age against the sweep time is registered a cycle ahead of the mark pulse
+  assign in_next_stamp = res_fire ? res_i.body.timestamp : in_record_q.body.timestamp;
+  assign in_sweep_age = sweep_ts - in_next_stamp;
+  assign in_marked = sweep_mark && in_valid_q && !in_stale_q && in_old_q;
   assign in_stale = in_stale_q || in_marked;
 
   // Record queue

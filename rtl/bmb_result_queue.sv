@@ -2,6 +2,9 @@
 // mark beside the record. A mark pulse from the wrap sweep marks, in one cycle, every waiting
 // entry whose timestamp (the field at TsLsb) is StaleTicks or more older than the sweep's
 // timestamp. The head leaves with its mark, including a mark set in the cycle it leaves.
+// The sweep's timestamp is steady from the cycle before the mark, so the age compare of every
+// entry is registered in that cycle, from the entry the slot will hold, and the mark pulse
+// itself only gates flops.
 module bmb_result_queue
   import bmb_pkg::*;
 #(
@@ -37,7 +40,7 @@ module bmb_result_queue
   T                     mem_q      [Depth];
   logic [    Depth-1:0] occupied_q;
   logic [    Depth-1:0] stale_q;
-  logic [    Depth-1:0] old_entry;
+  logic [    Depth-1:0] old_q;
   logic [    Depth-1:0] newly;
   logic [    Depth-1:0] newly_q;
   logic [  PtrBits-1:0] rd_ptr_q;
@@ -60,13 +63,24 @@ module bmb_result_queue
   assign push        = in_valid_i && in_ready_o;
   assign pop         = out_valid_o && out_ready_i;
   assign out_data_o  = mem_q[rd_ptr_q];
-  assign out_stale_o = stale_q[rd_ptr_q] || (mark_i && old_entry[rd_ptr_q]);
+  assign out_stale_o = stale_q[rd_ptr_q] || (mark_i && old_q[rd_ptr_q]);
   assign count_o     = count_q;
 
   // Sweep marks
   for (genvar i = 0; i < Depth; i++) begin : g_mark
-    assign old_entry[i] = is_old(mem_q[i][TsLsb+:TsBits], mark_ts_i);
-    assign newly[i]     = mark_i && occupied_q[i] && !stale_q[i] && old_entry[i];
+    logic [TsBits-1:0] next_stamp;
+
+    assign next_stamp = (push && (wr_ptr_q == PtrBits'(i))) ? in_data_i[TsLsb+:TsBits]
+        : mem_q[i][TsLsb+:TsBits];
+    assign newly[i] = mark_i && occupied_q[i] && !stale_q[i] && old_q[i];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        old_q[i] <= 1'b0;
+      end else begin
+        old_q[i] <= is_old(next_stamp, mark_ts_i);
+      end
+    end
   end
 
   always_comb begin

@@ -87,7 +87,9 @@ module bmb_result_ring
   logic                              cand_load;
   logic                              cand_leave;
   logic         [        TsBits-1:0] cand_age;
+  logic         [        TsBits-1:0] cand_next_stamp;
   logic         [        TsBits-1:0] cand_sweep_age;
+  logic                              cand_old_q;
   logic                              cand_marked;
   logic                              cand_stale;
   logic                              cand_too_old;
@@ -195,7 +197,9 @@ module bmb_result_ring
       cand_stale_q <= 1'b0;
       cand_max_q   <= '0;
       marked_q     <= 1'b0;
+      cand_old_q   <= 1'b0;
     end else begin
+      cand_old_q <= cand_sweep_age >= TsBits'(StaleTicks);
       if (cand_load) begin
         cand_valid_q <= 1'b1;
         cand_stale_q <= rec_stale_i;
@@ -218,9 +222,10 @@ module bmb_result_ring
   end
 
   assign cand_age = timestamp_i - cand_q.body.timestamp;
-  assign cand_sweep_age = mark_ts_i - cand_q.body.timestamp;
-  assign cand_marked = mark_i && cand_valid_q && !cand_stale_q
-      && (cand_sweep_age >= TsBits'(StaleTicks));
+  // The age against the sweep time is registered a cycle ahead of the mark pulse
+  assign cand_next_stamp = cand_load ? rec_i.body.timestamp : cand_q.body.timestamp;
+  assign cand_sweep_age = mark_ts_i - cand_next_stamp;
+  assign cand_marked = mark_i && cand_valid_q && !cand_stale_q && cand_old_q;
   assign cand_stale = cand_stale_q || cand_marked;
   assign cand_too_old = cand_age > TsBits'(cand_max_q);
   assign marked_o = marked_q;

@@ -27,25 +27,28 @@ module bmb_result_sweep
   logic                busy_q;
   logic [StepBits-1:0] step_q;
   logic [  TsBits-1:0] ts_q;
+  logic                prepare_q;
   logic                mark_q;
   logic [        31:0] sweeps_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q   <= 1'b0;
-      step_q   <= '0;
-      ts_q     <= '0;
-      mark_q   <= 1'b0;
-      sweeps_q <= '0;
+      busy_q    <= 1'b0;
+      step_q    <= '0;
+      ts_q      <= '0;
+      prepare_q <= 1'b0;
+      mark_q    <= 1'b0;
+      sweeps_q  <= '0;
     end else begin
-      mark_q <= 1'b0;
+      prepare_q <= 1'b0;
+      mark_q    <= prepare_q;
 
       if (start_i && !busy_q) begin
-        busy_q   <= 1'b1;
-        step_q   <= '0;
-        ts_q     <= timestamp_i;
-        mark_q   <= 1'b1;
-        sweeps_q <= sweeps_q + 1'b1;
+        busy_q    <= 1'b1;
+        step_q    <= '0;
+        ts_q      <= timestamp_i;
+        prepare_q <= 1'b1;
+        sweeps_q  <= sweeps_q + 1'b1;
       end else if (busy_q) begin
         step_q <= step_q + 1'b1;
         if (step_q == StepBits'(LastStep)) begin
@@ -70,7 +73,7 @@ module bmb_result_sweep
   a_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> 32'(step_q) <= LastStep);
   a_mark_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mark_q |-> busy_q && step_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mark_q |-> busy_q && step_q == 1);
 `endif
 
 endmodule
