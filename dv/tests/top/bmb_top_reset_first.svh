@@ -120,20 +120,20 @@
   // Two frames after a reset: the first estimates nothing, the second brings its records
   task automatic first_two_frames();
     int unsigned first_frame;
-    bit [31:0] data;
     setup_block(64, 16, 24);
     scene_targets(1.0, 0.6);
     start_frames();
     while (sb.frames.started == 0) @(posedge clk);
     first_frame = sb.frames.frame;
     if (first_frame != 0) fail($sformatf("first frame after reset numbered %0d", first_frame));
+    // Checked every cycle, because the first frame's estimation starts with the second frame
+    // and a burst may follow its first record within a few tens of cycles
     while (sb.frames.started < 2) begin
-      if (sb.res_count != 0)
-        fail($sformatf("%0d records during the first frame after reset", sb.res_count));
-      cycles(256);
+      if (sb.res_count != 0 || axi.okay_records != 0)
+        fail($sformatf("%0d records, %0d acknowledged in the ring, during the first frame after reset",
+                       sb.res_count, axi.okay_records));
+      cycles(1);
     end
-    reg_read("RING_WPTR", data);
-    if (data != 0) fail($sformatf("RING_WPTR %0d after the first frame after reset", data));
 
     // The second frame's coarse phase holds the first frame's estimation. Its last record
     // can still be on its way to the result store at the gap start.
