@@ -20,7 +20,9 @@ interrupt queue sit behind a 32-bit APB4 slave.
                                                                         │ records
    APB4 ◄────────► ┌─────────┐  ctrl, status, events               ┌────▼─────┐
    irq_o ◄──────── │registers│ ◄─────────────────────────────────► │ result   │ ──► AXI4
-                   └─────────┘                                     │ store    │
+                   │self-test│  last-good table reads, injection   │ store,   │
+                   └─────────┘ ◄─────────────────────────────────► │ last-good│
+                                                                   │ table    │
                                                                    └──────────┘
 ```
 
@@ -45,9 +47,27 @@ interrupt queue sit behind a 32-bit APB4 slave.
 - Records of 128 bits with a CRC-8 check code, frame number and frame timestamp, written in
   16-beat INCR bursts with up to four outstanding, a write pointer that moves only after
   OKAY responses, threshold and overflow interrupts.
+- A record age check at commit against a 14-bit maximum age per pixel, so no record leaves
+  older than its limit, and a ring that halts on SLVERR, DECERR or a response that never
+  comes, with the burst's address and the cause logged, until the host re-arms it.
+- A last-good table of each pixel's newest good record in SRAM, every macro column under
+  SECDED with the pixel index folded in, read over APB through a snapshot tagged with the
+  pixel. Stale, corrupt, empty and mismatched reads return error words that no data word
+  can equal.
+- A wrap sweep at every half wrap of the 16-bit timestamp that marks table entries, queued
+  records and held frame timestamps once they are a quarter wrap old, so an age never
+  aliases.
+- Recovery that loses a pixel, never the frame: ECC errors mark their pixel invalid,
+  watchdogs on the peak search and the fine estimator give up only the pixel in progress,
+  and every pixel of an aborted frame gets a record with cause sequence.
 - Per-pixel 24-bit loss counters, so accepted events equal histogram counts plus counted
   losses for every pixel.
-- A 16-deep interrupt queue with threshold, overflow, error and self-test classes.
+- A 16-deep interrupt queue with threshold, overflow, error and self-test classes, an error
+  log read through a snapshot, and ECC injection on the histogram banks and the table.
+- A host-started self-test that injects single-bit, double-bit, address, corrupt-entry and
+  aged-entry faults and reports one pass bit per check.
+- A C register header (`sw/bmb_tcspc_regs.h`), checked against the RTL by a test that reads
+  every register at the header's addresses.
 - Builds: default (128 pixels, 256 coarse bins, 128 fine bins, 12-bit counters), small
   (32, 128, 64, 10) and wide (128, 256, 128, 14).
 
