@@ -304,6 +304,86 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        (the coarse phase gets the same stream, so the window is placed there)
      - more than 2^20 clipped increments, accepted events equal counts plus ``LOSS``
        exactly, no drop
+   * - ``test-top-inject_single``
+     - Frames of 64, 16 and 24 shots. One bit flipped through the macro model in each of the
+       39 positions of each of the three columns, one flip per pixel, in the coarse half of
+       one frame and the fine half of the next. A flipped word is one that no event has hit
+       since its last scan or, in the coarse half, none for 3,000 cycles, so the increment
+       pipeline and the scan both meet faults. The error log is cleared before each frame and
+       read before the next.
+     - every flip in a data or check bit counted once in ``ECC_CORRECTED``, none in the bits
+       above them, no pixel flagged, every record exact against the model, the log holding
+       one of the open faults with a syndrome of its class, one ECC_CORRECTED vector
+   * - ``test-top-inject_double``
+     - Every pair of the 31 used bit positions of each column (1,395 double-bit errors), 100
+       pixels a frame, the coarse and the fine half in turn
+     - ``ECC_UNCORRECTABLE`` one per fault, the faulted pixel's record cause ECC with no
+       returns, every other record cause 0 and exact, the log and one
+       ECC_UNCORRECTABLE vector per frame
+   * - ``test-top-inject_address_0`` to ``_3``
+     - Each of the 11 row-address bits stuck at 0 and at 1 on two banks each (banks 0 and 1
+       to 6 and 7), the column turning with the bit, one per frame. The bit is stuck for four
+       fine shots (four coarse shots for the half bit stuck at 1), so reads and writes of that
+       macro go to the aliased row. On release every hidden row gets the contents of its
+       alias, as a macro with the fault would still show them. Targets on every pixel.
+     - at least one address error per window, the log with kind address, the bank and the
+       column of the fault and a syndrome of an address column, the logged pixel's record
+       cause ECC, one vector, no corrected event, every pixel that is not flagged exact
+   * - ``test-top-ecc_mid_search``
+     - A double-bit error in the word with the most counts of the pixel three ahead of the
+       scan, early, in the middle and late in the peak search, in three frames
+     - the pixel's context cause ECC with no window, its record cause ECC, the log with the
+       fault's bank, row, column, half, pixel and frame, one vector, every other record exact
+   * - ``test-top-resets``
+     - Reset alone while markers and both lanes keep running: in the coarse phase, in the gap
+       with the search running, in the fine phase, in the coarse phase with the previous
+       frame's estimation running (the reset cuts the access phase of a ``SEQ_LIMIT`` write)
+       and in a tail estimation after a disable. A read, a write or a ``LOSS`` read has its
+       setup phase in the first cycle after reset, then two frames with every checker.
+     - :doc:`interface` (Clock and reset, Reset): the access completes without PSLVERR, the
+       cut write takes effect once, the ingress counters equal the testbench's, counters,
+       status, error log, self-test and ring error read their reset values, ``irq_o`` low,
+       records resume and are exact
+   * - ``test-top-abort_phases``
+     - A backward jump of 7 and a forward jump of ``SEQ_LIMIT`` + 1 in the coarse phase, in
+       the gap with the search running and in the fine phase; markers wait for
+       ``STATUS.IDLE`` after each abort
+     - :doc:`interface` (Aborted frames and watchdogs): one record with cause sequence per
+       pixel of each aborted frame, in pixel order, after the records of the estimation under
+       way, with the frame's number, timestamp and degraded flag; both invariants across
+       every abort, the next frame at the first marker, ``FRAMES`` and one FRAME_ABORT vector
+       per abort
+   * - ``test-top-disable_phases``
+     - ``CTRL.ENABLE`` cleared in the coarse phase, the gap and the fine phase, markers
+       stopped after the end marker; new ``FINE_K``, ``PEAK_K``, ``WALK`` and ``OFFSET``,
+       the self-test, then two frames
+     - :doc:`sequencer` (Disable and tail): every pixel of the last frame has one record with
+       cause 0 within the tail deadline, idle with both halves holding zero data; the
+       self-test ends with DONE and every pass bit, its vector, the three words zero and the
+       two table entries EMPTY; records with the new calibration exact
+   * - ``test-top-single_bank``
+     - The one-bank stream through the 64-shot coarse phase of frame 2 while frame 1 is
+       estimated
+     - drops, every one counted (accepted events equal counts plus ``LOSS``), no record with
+       cause deadline, ``DEADLINE_MISSES`` 0
+   * - ``test-top-ring_errors``
+     - SLVERR, DECERR and a withheld response with ``WATCHDOG`` at 3,000 cycles, each on the
+       next burst after a gap start. The ring is re-armed a frame later, the third time with
+       the withheld burst and the bursts behind it still unanswered, and the withheld
+       response is released right after the re-arm
+     - :doc:`result_store` (Responses and errors, Response watchdog, Disabling and enabling):
+       ``RING_HALTED``, ``RING_ERR_ADDR`` and ``RING_ERR_CAUSE`` of the burst, the timeout
+       halt seen within 48 cycles after the last W beat plus ``WATCHDOG``, one RING_ERROR
+       vector, a whole frame's records in ``RING_DROP_FULL``, the error registers cleared by
+       the re-arm, the forgotten bursts' responses in neither ``RING_WPTR`` nor
+       ``RING_SENT``, the next frames' records in the ring
+   * - ``test-top-watchdog``
+     - ``WATCHDOG`` of 200 cycles for three frames, then 0, with AW and W always ready and B
+       within 8 cycles
+     - :doc:`interface` (Aborted frames and watchdogs): one record per pixel, causes 0 and 4
+       only, some of them 4, given-up contexts and records as :doc:`peak` and :doc:`fine`
+       give them, ``WATCHDOGS`` at least the given-up contexts and records (it also counts
+       expiries an engine ignores), one WATCHDOG vector, every record exact again with 0
 
 Results
 ~~~~~~~

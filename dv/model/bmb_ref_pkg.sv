@@ -346,6 +346,101 @@ package bmb_ref_pkg;
     );
   endfunction
 
+  // Records without an estimation
+
+  // A pixel given up by a watchdog or an aborted frame carries the frame's number, timestamp
+  // and degraded flag, the cause, SATURATED clear and no returns
+  function automatic rec_body_t ref_cause_record(int unsigned pixel, frame_info_t frame,
+                                                 cause_e cause);
+    rec_body_t body = '0;
+    body.pixel = PixelBits'(pixel);
+    body.frame = frame.frame;
+    body.timestamp = frame.timestamp;
+    body.status.degraded = frame.degraded;
+    body.status.cause = cause;
+    return body;
+  endfunction
+
+  // Context entry of a pixel the peak search gave up
+  function automatic ctx_t ref_watchdog_ctx(int unsigned pixel, logic [TagBits-1:0] tag);
+    ctx_t entry = '0;
+    entry.pixel = PixelBits'(pixel);
+    entry.tag = tag;
+    entry.cause = CauseWatchdog;
+    return entry;
+  endfunction
+
+  // Interrupt vector as IRQ_VECTOR returns it
+  function automatic logic [31:0] ref_irq_vector(int unsigned source);
+    return 32'h8000_0000 | (32'(irq_class(source)) << 4) | 32'(source & 15);
+  endfunction
+
+  // Tail of a disabled frame: the estimation must end this many cycles after its end marker
+  function automatic longint ref_tail_deadline(int unsigned coarse_shots, int unsigned gap_shots);
+    return longint'(coarse_shots + gap_shots) * 1125;
+  endfunction
+
+  // Histogram SRAM faults
+
+  // ECC kind a flip of one physical bit of a macro column gives: bits above the slice's data
+  // and check bits are written as zero and ignored on read
+  function automatic ecc_kind_e ref_flip_kind(bmb_cfg_t cfg, int unsigned bit_index,
+                                              int unsigned flips = 1);
+    int unsigned used = hist_slice_data_bits(cfg) + hist_slice_check_bits(cfg);
+    if (bit_index >= used) return EccNone;
+    return (flips == 1) ? EccCorrected : EccDouble;
+  endfunction
+
+  // Syndrome classes of an SECDED code with the address folded in: a stored check bit gives
+  // its own unit vector, a data bit or an address bit an odd weight of three or more, and
+  // two flipped bits a non-zero even weight
+  function automatic bit ref_syndrome_fits(bmb_cfg_t cfg, ecc_kind_e kind, int unsigned first_bit,
+                                           logic [7:0] syndrome);
+    int unsigned data = hist_slice_data_bits(cfg);
+    int unsigned weight = $countones(syndrome);
+    case (kind)
+      EccCorrected:
+        if (first_bit >= data) return syndrome == 8'(1 << (first_bit - data));
+        else return weight >= 3 && weight[0];
+      EccDouble: return weight != 0 && !weight[0];
+      EccAddress: return weight >= 3 && weight[0];
+      default: return syndrome == '0;
+    endcase
+  endfunction
+
+  // Error log: the first ECC event since the last clear, where an uncorrectable event
+  // replaces a corrected one and nothing replaces an uncorrectable one
+  /* verilator lint_off DECLFILENAME */
+  class bmb_ref_errlog;
+    ecc_evt_t entry;
+    logic [FrameBits-1:0] frame;
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      entry = '0;
+      frame = '0;
+    endfunction
+
+    function void log(ecc_evt_t event_item, logic [FrameBits-1:0] event_frame);
+      bit take = (entry.kind == EccNone) ||
+                 (entry.kind == EccCorrected && event_item.kind inside {EccDouble, EccAddress});
+      if (event_item.kind == EccNone || !take) return;
+      entry = event_item;
+      frame = event_frame;
+    endfunction
+
+    // Whether the logged event may be this one: replacement is by kind only
+    function bit may_hold(ecc_kind_e kind);
+      if (kind == EccNone) return 1'b0;
+      if (entry.kind == EccNone) return 1'b1;
+      return entry.kind == EccCorrected && kind != EccCorrected;
+    endfunction
+  endclass
+  /* verilator lint_on DECLFILENAME */
+
   // Record check code, one message byte at a time
   function automatic logic [7:0] crc_byte(logic [7:0] value);
     logic [7:0] remainder = value;

@@ -96,12 +96,17 @@ class bmb_tb_burst;
   int unsigned response_delay;
   bit [1:0] resp;
   int unsigned done_cycle;
+  int unsigned aw_cycle;
+  int unsigned ring;
+  bit withheld;
+  bit forgotten;
 endclass
 
 typedef struct {
   bit [AxiAddrBits-1:0] addr;
   bit [AxiDataBits-1:0] data;
   bit okay;
+  bit old_ring;
 } tb_beat_t;
 
 class bmb_tb_axi_mem;
@@ -116,6 +121,21 @@ class bmb_tb_axi_mem;
   bit [1:0] error_resp = 2'b10;
   bit [AxiAddrBits-1:0] error_addr;
   bit error_addr_valid;
+  // The next burst to complete gets error_resp
+  bit error_next;
+  // A response withheld until the test releases it (a response that does not come)
+  bit withhold_next;
+  bit withhold_release;
+  bit [AxiAddrBits-1:0] withheld_addr;
+  int unsigned withheld_aw_cycle;
+  int unsigned withheld_last_cycle;
+  bit withheld_pending;
+  // Bursts are tagged with the ring they were issued to; enabling the ring starts a new one
+  int unsigned ring;
+  int unsigned ring_bursts;
+  // First error of the running ring
+  bit [AxiAddrBits-1:0] halt_addr;
+  bit [1:0] halt_cause;
 
   bit [AxiDataBits-1:0] memory[bit [AxiAddrBits-1:0]];
   bmb_tb_burst address_queue[$];
@@ -133,6 +153,7 @@ class bmb_tb_axi_mem;
   int unsigned wptr_records;
   bit halted;
   int unsigned error_responses;
+  int unsigned forgotten_records;
   int unsigned violations;
   int unsigned peak_outstanding;
   int unsigned stall_aw;
@@ -156,6 +177,28 @@ class bmb_tb_axi_mem;
     this.vif = vif;
   endfunction
 
+  // The response timeout halted the ring at this burst (the testbench saw the halt). The
+  // writer forgets every burst still waiting for its response, whose responses then count
+  // nowhere (Result store, Response watchdog).
+  function void timed_out(bit [AxiAddrBits-1:0] addr);
+    foreach (address_queue[index]) address_queue[index].forgotten = 1'b1;
+    foreach (response_queue[index]) response_queue[index].forgotten = 1'b1;
+    if (halted) return;
+    halted = 1'b1;
+    halt_addr = addr;
+    halt_cause = 2'd1;
+  endfunction
+
+  // RING_CTRL.ENABLE from 0 to 1
+  function void new_ring();
+    ring++;
+    ring_bursts = 0;
+    wptr_records = 0;
+    halted = 1'b0;
+    halt_addr = '0;
+    halt_cause = '0;
+  endfunction
+
   function void violation(string text);
     $display("TB ERROR: AXI: %s (cycle %0d)", text, cycle);
     violations++;
@@ -171,6 +214,11 @@ class bmb_tb_axi_mem;
     okay_records = 0;
     wptr_records = 0;
     halted = 0;
+    halt_addr = '0;
+    halt_cause = '0;
+    withhold_next = 0;
+    withhold_release = 0;
+    withheld_pending = 0;
     prev_awvalid = 0;
     prev_wvalid = 0;
     vif.awready = 1'b0;
@@ -205,12 +253,17 @@ class bmb_tb_axi_mem;
       burst.response_delay = $urandom_range(b_delay_max);
       burst.resp = 2'b00;
       if (error_every != 0 && ($urandom % error_every) == 0) burst.resp = error_resp;
+      if (error_next) begin
+        burst.resp = error_resp;
+        error_next = 1'b0;
+      end
       if (error_addr_valid && burst.addr == error_addr) begin
         burst.resp = error_resp;
         error_addr_valid = 1'b0;
       end
       for (int unsigned beat = 0; beat < burst.beats; beat++)
         memory[burst.addr + AxiAddrBits'(beat * 16)] = burst.data[beat];
+      if (burst.withheld) withheld_last_cycle = cycle;
       response_queue.push_back(burst);
     end
   endfunction
@@ -258,6 +311,16 @@ class bmb_tb_axi_mem;
         check_address();
         burst.addr = vif.awaddr;
         burst.beats = int'(vif.awlen) + 1;
+        burst.aw_cycle = cycle;
+        burst.ring = ring;
+        ring_bursts++;
+        if (withhold_next) begin
+          burst.withheld = 1'b1;
+          withhold_next = 1'b0;
+          withheld_pending = 1'b1;
+          withheld_addr = burst.addr;
+          withheld_aw_cycle = cycle;
+        end
         address_queue.push_back(burst);
         bursts++;
         outstanding++;
@@ -289,15 +352,24 @@ class bmb_tb_axi_mem;
           item.addr = burst.addr + AxiAddrBits'(beat * 16);
           item.data = burst.data[beat];
           item.okay = (burst.resp == 2'b00);
+          item.old_ring = (burst.ring != ring);
           okay_beats.push_back(item);
         end
-        // RING_WPTR stops at the first error response (Result store, Responses and errors)
-        if (burst.resp == 2'b00) begin
+        if (burst.withheld) withheld_pending = 1'b0;
+        // RING_WPTR stops at the first error response (Result store, Responses and errors).
+        // Responses of a ring before the last enable move neither the pointer nor the halt.
+        if (burst.forgotten) begin
+          forgotten_records += burst.beats;
+        end else if (burst.resp == 2'b00) begin
           okay_records += burst.beats;
-          if (!halted) wptr_records += burst.beats;
+          if (!halted && burst.ring == ring) wptr_records += burst.beats;
         end else begin
           error_responses++;
-          halted = 1'b1;
+          if (!halted && burst.ring == ring) begin
+            halted = 1'b1;
+            halt_addr = burst.addr;
+            halt_cause = burst.resp;
+          end
         end
       end
 
@@ -307,7 +379,8 @@ class bmb_tb_axi_mem;
       if (!vif.bvalid || b_taken) begin
         vif.bvalid = 1'b0;
         if (response_queue.size() > 0 &&
-            cycle >= response_queue[0].done_cycle + response_queue[0].response_delay) begin
+            cycle >= response_queue[0].done_cycle + response_queue[0].response_delay &&
+            (!response_queue[0].withheld || withhold_release)) begin
           vif.bvalid = 1'b1;
           vif.bid = '0;
           vif.bresp = response_queue[0].resp;

@@ -62,6 +62,17 @@ class bmb_tb_regmap;
     add_reg("INJECT_FLIP", 16'h1E8, 0);
     add_reg("INJECT_FLIP_HIGH", 16'h1EC, 0);
     add_reg("INJECT_FOLD", 16'h1F0, 0);
+    // Registers of the integrity layer, mapped here for access only
+    reg_map["RING_DROP_AGE"] = 16'h0A4;
+    reg_map["RING_ERR_ADDR"] = 16'h0A8;
+    reg_map["RING_ERR_CAUSE"] = 16'h0AC;
+    reg_map["WATCHDOGS"] = 16'h13C;
+    reg_map["SELFTEST_CTRL"] = 16'h200;
+    reg_map["SELFTEST_STATUS"] = 16'h204;
+    reg_map["LG_WORD0"] = 16'h2000;
+    reg_stride["LG_WORD0"] = 16;
+    reg_map["CONTEXT_HIGH"] = 16'h3004;
+    reg_stride["CONTEXT_HIGH"] = 8;
     add_table("LOSS", 16'h1000, 4, cfg.Pixels);
     add_table("WINDOW", 16'h1400, 8, cfg.Pixels);
     add_table("WINDOW_HIGH", 16'h1404, 8, cfg.Pixels);

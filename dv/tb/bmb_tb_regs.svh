@@ -20,8 +20,7 @@
   task automatic reg_write(string name, bit [31:0] value, int index = 0);
     // Enabling the ring restarts its pointers (Registers and interrupts, Ring control)
     if (name == "RING_CTRL" && value[0] && !ring_enabled) begin
-      axi.wptr_records = 0;
-      axi.halted = 0;
+      axi.new_ring();
       sb.ring_pointer = 0;
     end
     if (name == "RING_CTRL") ring_enabled = value[0];

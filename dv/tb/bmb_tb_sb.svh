@@ -45,6 +45,10 @@ class bmb_tb_frames;
 
   int unsigned gaps;
   int unsigned aborts;
+  // Cycle of each frame's first marker, for its timestamp
+  longint unsigned start_cycle[int];
+  // Cycle of the end marker of the last frame, for the tail deadline after a disable
+  longint unsigned end_cycle;
 
   function void reset_state();
     have_prev = 0;
@@ -56,6 +60,17 @@ class bmb_tb_frames;
     done_frames.delete();
     degraded_of.delete();
     aborted_frames.delete();
+    start_cycle.delete();
+  endfunction
+
+  function bit was_aborted(int unsigned number);
+    foreach (aborted_frames[index]) if (aborted_frames[index] == number) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit was_done(int unsigned number);
+    foreach (done_frames[index]) if (done_frames[index] == number) return 1'b1;
+    return 1'b0;
   endfunction
 
   // MARKER_TIMEOUT ends the running frame like a jump does
@@ -84,6 +99,7 @@ class bmb_tb_frames;
     frame = started % (1 << FrameBits);
     started++;
     degraded = 0;
+    start_cycle[frame] = tb_cycle;
   endfunction
 
   // Applies one good marker; returns the phase that events of this cycle belong to
@@ -115,6 +131,7 @@ class bmb_tb_frames;
         bit new_degraded = !first && step >= 2 && index - 1 >= frame_length();
         done_frames.push_back(frame);
         degraded_of[frame] = degraded;
+        end_cycle = tb_cycle;
         if (!enable) running = 0;
         else if (index >= frame_length() + coarse_shots) start_frame(seq);
         else start_frame(first_seq + SeqBits'(frame_length()));
@@ -139,6 +156,18 @@ class bmb_tb_sb;
   longint pending[2][PixelsMax];
   longint accepted_pixel[PixelsMax];
   bmb_ref_pkg::bmb_ref_ingress ref_ingress;
+  // Accepted events per histogram word since its pixel was last scanned, and the cycle of the
+  // last one, for the fault tests
+  int unsigned word_hits[2][PixelsMax][64];
+  int unsigned word_hits_total[2][PixelsMax][64];
+  longint unsigned word_last_hit[2][PixelsMax][64];
+  longint unsigned scan_done_cycle[2][PixelsMax];
+  int classified_word;
+  // Accepted events whose word lies behind a stuck row-address bit of one bank
+  int watch_bank = -1;
+  int watch_bit;
+  int watch_value;
+  longint watch_hits;
 
   // Scan assembly per half
   int unsigned scan_words[2][PixelsMax];
@@ -191,6 +220,23 @@ class bmb_tb_sb;
   int unsigned ring_next_pixel[int];
   bit [RingPtrBits-1:0] ring_pointer;
   bit expect_no_cause;
+  // Records by frame * PixelsMax + pixel as they reached memory, newest ring only
+  record_t ring_store[int];
+  longint old_ring_records;
+  longint cause_records[int][8];
+  longint watchdog_ctx;
+  longint watchdog_records;
+  // Watchdog records whose context was not already given up by the search
+  longint fine_watchdogs;
+  // Longest time from a pixel's last scan word to its context entry or record
+  longint unsigned peak_gap_max;
+  longint unsigned fine_gap_max;
+  longint unsigned last_record_cycle[int];
+  longint sequence_checked;
+  // First ordinary cycle after the last reset; the timestamp counts from there
+  longint unsigned ts_origin;
+  bit check_timestamps = 1'b1;
+  longint timestamps_checked;
   string case_path;
   int case_file;
 
@@ -224,6 +270,12 @@ class bmb_tb_sb;
     end
     scan_next_pixel = '{0, 0};
     void_half = '{0, 0};
+    foreach (word_hits[half, pixel, word]) begin
+      word_hits[half][pixel][word] = 0;
+      word_hits_total[half][pixel][word] = 0;
+      word_last_hit[half][pixel][word] = 0;
+    end
+    foreach (scan_done_cycle[half, pixel]) scan_done_cycle[half][pixel] = 0;
     sequence_records.delete();
     foreach (coarse_fresh[pixel]) begin
       coarse_fresh[pixel] = 0;
@@ -240,6 +292,9 @@ class bmb_tb_sb;
     res_checked = 0;
     ring_records = 0;
     ring_skipped = 0;
+    ring_store.delete();
+    cause_records.delete();
+    last_record_cycle.delete();
   endfunction
 
   // Counters restart with the block's own reset; the totals are per reset
@@ -269,8 +324,10 @@ class bmb_tb_sb;
     phase.tag = TagBits'(frames.frame);
     ref_ingress.set_phase(phase);
     ref_ingress.window_ticks = window_ticks;
-    return tb_reject_e'(int'(ref_ingress.check(int'(event_item.pixel), int'(event_item.time_tick),
-                                               parity, half, word, counter)));
+    classify = tb_reject_e'(int'(ref_ingress.check(int'(event_item.pixel),
+                                                   int'(event_item.time_tick), parity, half,
+                                                   word, counter)));
+    classified_word = word;
   endfunction
 
   function void presented(tb_event_t event_item);
@@ -281,6 +338,14 @@ class bmb_tb_sb;
       accepted++;
       pending[half][event_item.pixel]++;
       accepted_pixel[event_item.pixel]++;
+      word_hits[half][event_item.pixel][classified_word % 64]++;
+      word_hits_total[half][event_item.pixel][classified_word % 64]++;
+      if (watch_bank >= 0 &&
+          int'(bmb_ref_pkg::ref_bank(cfg, event_item.pixel, classified_word)) == watch_bank &&
+          ((bmb_ref_pkg::ref_row(cfg, half, event_item.pixel, classified_word) >> watch_bit) & 1) !=
+              watch_value)
+        watch_hits++;
+      word_last_hit[half][event_item.pixel][classified_word % 64] = tb_cycle;
     end
   endfunction
 
@@ -366,6 +431,8 @@ class bmb_tb_sb;
     drops[pixel] += (lost > 0) ? lost : 0;
     clip_expected[pixel].push_back(scan_clip[half][pixel]);
     pending[half][pixel] = 0;
+    scan_done_cycle[half][pixel] = tb_cycle;
+    for (int word = 0; word < 64; word++) word_hits[half][pixel][word] = 0;
     if (half == 0) begin
       coarse_hist[pixel] = new[cfg.CoarseBins];
       for (int bin = 0; bin < cfg.CoarseBins; bin++) coarse_hist[pixel][bin] = scan_counts[0][pixel][bin];
@@ -408,8 +475,21 @@ class bmb_tb_sb;
     end
     ref_ingress.write_window(entry);
     ctx_store[frames.frame * PixelsMax + pixel] = entry;
+    if (scan_done_cycle[0][pixel] != 0 && tb_cycle - scan_done_cycle[0][pixel] > peak_gap_max)
+      peak_gap_max = tb_cycle - scan_done_cycle[0][pixel];
     if (entry.win_valid != 0) ctx_windows++;
     if (entry.cause == CauseDeadline) return;
+    // A search given up by its watchdog puts out no window (Interface specification,
+    // Aborted frames and watchdogs)
+    if (entry.cause == CauseWatchdog) begin
+      ctx_t expected = bmb_ref_pkg::ref_watchdog_ctx(pixel, entry.tag);
+      watchdog_ctx++;
+      coarse_fresh[pixel] = 0;
+      if (entry != expected || entry.tag != TagBits'(frames.frame))
+        fail($sformatf("ctx: pixel %0d frame %0d given up by the watchdog %h, model %h", pixel,
+                       frames.frame, entry, expected));
+      return;
+    end
     if (!coarse_fresh[pixel]) begin
       fail($sformatf("invariant 2: ctx of pixel %0d with no coarse histogram scanned this frame",
                      pixel));
@@ -463,7 +543,43 @@ class bmb_tb_sb;
     if (expect_no_cause && body.status.cause != CauseNone)
       fail($sformatf("record: frame %0d pixel %0d has cause %0d", frame, pixel,
                      body.status.cause));
-    if (body.status.cause inside {CauseDeadline, CauseSequence, CauseWatchdog}) return;
+    last_record_cycle[frame] = tb_cycle;
+    if (scan_done_cycle[1][pixel] != 0 && tb_cycle - scan_done_cycle[1][pixel] > fine_gap_max)
+      fine_gap_max = tb_cycle - scan_done_cycle[1][pixel];
+    begin
+      int cause = int'(body.status.cause);
+      longint counts[8];
+      if (cause_records.exists(frame)) counts = cause_records[frame];
+      else counts = '{default: 0};
+      counts[cause] = counts[cause] + 1;
+      cause_records[frame] = counts;
+    end
+    if (pixel == 0) check_frame_timestamp(frame, body.timestamp);
+    if (body.status.cause == CauseSequence) begin
+      sequence_record(body, frame, pixel);
+      return;
+    end
+    if (frames.was_aborted(frame))
+      fail($sformatf("record: frame %0d pixel %0d of an aborted frame has cause %0d", frame,
+                     pixel, body.status.cause));
+    if (ctx_store.exists(frame * PixelsMax + pixel) &&
+        ctx_store[frame * PixelsMax + pixel].cause == CauseWatchdog &&
+        body.status.cause != CauseWatchdog)
+      fail($sformatf("record: frame %0d pixel %0d has cause %0d after a search watchdog", frame,
+                     pixel, body.status.cause));
+    if (body.status.cause == CauseWatchdog) begin
+      watchdog_records++;
+      if (!ctx_store.exists(frame * PixelsMax + pixel) ||
+          ctx_store[frame * PixelsMax + pixel].cause != CauseWatchdog)
+        fine_watchdogs++;
+      fine_fresh[pixel] = 0;
+      check_cause_record(body, frame, pixel);
+      return;
+    end
+    if (body.status.cause == CauseDeadline) begin
+      fine_fresh[pixel] = 0;
+      return;
+    end
     if (!fine_fresh[pixel] || !ctx_store.exists(frame * PixelsMax + pixel)) begin
       fail($sformatf("record: frame %0d pixel %0d without its fine histogram or context", frame,
                      pixel));
@@ -493,6 +609,80 @@ class bmb_tb_sb;
     return frames.degraded_of.exists(frame) ? frames.degraded_of[frame] : frames.degraded;
   endfunction
 
+  // Records with cause sequence belong to aborted frames and follow every record of the
+  // estimations that were under way (Interface specification, Aborted frames and watchdogs)
+  function void sequence_record(rec_body_t body, int frame, int pixel);
+    sequence_checked++;
+    if (!frames.was_aborted(frame)) begin
+      fail($sformatf("record: frame %0d pixel %0d has cause sequence, the frame was not aborted",
+                     frame, pixel));
+      return;
+    end
+    if (pixel == 0) begin
+      foreach (frames.done_frames[index]) begin
+        int done = frames.done_frames[index];
+        if (frames.start_cycle.exists(done) && frames.start_cycle.exists(frame) &&
+            frames.start_cycle[done] < frames.start_cycle[frame] && next_pixel.exists(done) &&
+            next_pixel[done] != int'(cfg.Pixels))
+          fail($sformatf("record: aborted frame %0d starts its records while frame %0d has %0d of %0d",
+                         frame, done, next_pixel[done], cfg.Pixels));
+      end
+    end
+    check_cause_record(body, frame, pixel);
+  endfunction
+
+  function void check_cause_record(rec_body_t body, int frame, int pixel);
+    frame_info_t info = '0;
+    rec_body_t expected;
+    info.frame = FrameBits'(frame);
+    info.timestamp = frame_timestamp.exists(frame) ? frame_timestamp[frame] : body.timestamp;
+    info.degraded = frame_degraded(frame);
+    expected = bmb_ref_pkg::ref_cause_record(pixel, info, cause_e'(body.status.cause));
+    if (expected != body)
+      fail($sformatf("record: frame %0d pixel %0d cause %0d record %h, model %h", frame, pixel,
+                     body.status.cause, body, expected));
+  endfunction
+
+  // The timestamp counts cycles from the end of reset divided by TS_PRESCALE + 1. The
+  // testbench places the frame's first marker within a few cycles of the block's own edge, so
+  // a marker that falls within eight cycles of a tick may take either value.
+  function void check_frame_timestamp(int frame, bit [TsBits-1:0] timestamp);
+    longint unsigned period = longint'(shadow.ts_prescale) + 1;
+    longint unsigned start;
+    bit [TsBits-1:0] early;
+    bit [TsBits-1:0] late;
+    if (!check_timestamps || !frames.start_cycle.exists(frame)) return;
+    start = frames.start_cycle[frame];
+    if (start < ts_origin + 8) return;
+    early = TsBits'((start - ts_origin - 8) / period);
+    late = TsBits'((start - ts_origin + 8) / period);
+    timestamps_checked++;
+    if (timestamp != early && timestamp != late)
+      fail($sformatf("record: frame %0d timestamp %0d, its first marker came %0d cycles after reset (prescale %0d)",
+                     frame, timestamp, start - ts_origin, shadow.ts_prescale));
+  endfunction
+
+  // Every aborted frame has exactly one record with cause sequence per pixel, and no other
+  function int unsigned check_abort_records();
+    int unsigned bad = 0;
+    foreach (frames.aborted_frames[index]) begin
+      int frame = frames.aborted_frames[index];
+      longint count = cause_records.exists(frame) ? cause_records[frame][CauseSequence] : 0;
+      longint others = 0;
+      if (cause_records.exists(frame))
+        for (int cause = 0; cause < 8; cause++)
+          if (cause != CauseSequence) others += cause_records[frame][cause];
+      $display("FIGURE aborted frame %0d: %0d records with cause sequence, %0d others", frame,
+               count, others);
+      if (count != cfg.Pixels || others != 0) begin
+        fail($sformatf("aborted frame %0d: %0d records with cause sequence and %0d others, expected %0d and 0",
+                       frame, count, others, cfg.Pixels));
+        bad++;
+      end
+    end
+    return bad;
+  endfunction
+
   // Pixel line and record line in the fine estimator's case and record file formats
   function void write_case(rec_body_t body, int frame, int pixel);
     ctx_t entry = ctx_store[frame * PixelsMax + pixel];
@@ -520,10 +710,15 @@ class bmb_tb_sb;
     int frame = record.body.frame;
     int pixel = record.body.pixel;
     ring_records++;
-    if (beat.addr != expected_addr)
-      fail($sformatf("ring: record %0d written at 0x%08h, slot address 0x%08h", ring_pointer,
-                     beat.addr, expected_addr));
-    ring_pointer++;
+    ring_store[frame * PixelsMax + pixel] = record;
+    // A burst of the ring before a re-enable has slots of that ring
+    if (beat.old_ring) old_ring_records++;
+    else begin
+      if (beat.addr != expected_addr)
+        fail($sformatf("ring: record %0d written at 0x%08h, slot address 0x%08h", ring_pointer,
+                       beat.addr, expected_addr));
+      ring_pointer++;
+    end
     if (record.check != tb_crc8(record.body))
       fail($sformatf("ring: record at 0x%08h has check 0x%02h, body gives 0x%02h", beat.addr,
                      record.check, tb_crc8(record.body)));
@@ -599,6 +794,7 @@ class bmb_tb_sb;
       "RING_SIZE": shadow.ring_log2size = value[4:0];
       "RING_LEVEL": shadow.ring_level = value[RingPtrBits-1:0];
       "RING_RPTR": shadow.ring_rptr = value[RingPtrBits-1:0];
+      "WATCHDOG": shadow.watchdog_cycles = value[23:0];
       default: ;
     endcase
   endfunction

@@ -175,7 +175,10 @@ module bmb_tb_top;
     cycle++;
     tb_cycle = cycle;
     if (!tb_if.rst_n) edges_since_release = 0;
-    else if (edges_since_release < 3) edges_since_release++;
+    else if (edges_since_release < 3) begin
+      edges_since_release++;
+      if (edges_since_release == 3 && sb != null) sb.ts_origin = cycle;
+    end
     if (sb != null && edges_since_release >= 3) begin
       phase_before = sb.frames.phase;
       aborts_before = sb.frames.aborts;
@@ -230,6 +233,8 @@ module bmb_tb_top;
 
   `include "bmb_top_tests.svh"
   `include "bmb_top_directed.svh"
+  `include "bmb_top_integrity.svh"
+  `include "bmb_top_recovery.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";

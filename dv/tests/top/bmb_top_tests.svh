@@ -815,6 +815,23 @@
       "marker_timeout": test_marker_timeout();
       "clip_fine": test_clip_fine();
       "reset_fine_lost_marker": test_reset_fine_lost_marker();
+      "inject_single": run_separate(name);
+      "inject_double": run_separate(name);
+      "inject_address_0": run_separate(name);
+      "inject_address_1": run_separate(name);
+      "inject_address_2": run_separate(name);
+      "inject_address_3": run_separate(name);
+      "inject_address_4": run_separate(name);
+      "inject_address_5": run_separate(name);
+      "inject_address_6": run_separate(name);
+      "inject_address_7": run_separate(name);
+      "ecc_mid_search": run_separate(name);
+      "resets": run_separate(name);
+      "abort_phases": run_separate(name);
+      "disable_phases": run_separate(name);
+      "single_bank": run_separate(name);
+      "ring_errors": run_separate(name);
+      "watchdog": run_separate(name);
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
