@@ -359,7 +359,7 @@
     expect_one_vector(SrcSelfTest, what);
     for (int row = 0; row < 3; row++) check_word_zero(0, row, what);
     for (int entry = 0; entry < 2; entry++) begin
-      reg_read("LG_WORD0", data, entry);
+      reg_read("LG", data, entry);
       if (data != LgWordEmpty)
         fail($sformatf("%s: last-good entry %0d word 0 reads 0x%08h, expected EMPTY", what, entry, data));
     end
