@@ -109,7 +109,7 @@
     entry.row = int'(data[10:0]);
     reg_read("ERRLOG_SYNDROME", data);
     entry.syndrome = data[7:0];
-    reg_read("ERRLOG_PIEL", data);
+    reg_read("ERRLOG_PIXEL", data);
     entry.pixel = int'(data[6:0]);
     reg_read("ERRLOG_FRAME", data);
     entry.frame = int'(data[11:0]);
@@ -564,7 +564,9 @@
         expect_one_vector(SrcEccUncorrectable, $sformatf("row bit %0d stuck at %0d on bank %0d",
                                                          address_bit, value, bank));
         logged.push_back(entry);
-        logged_frame.push_back(int'(frame));
+        // Half 1 read in a coarse window is the previous frame's fine half, which its scan
+        // hands to the estimation of that frame
+        logged_frame.push_back((entry.half == 1 && !fine_window) ? int'(frame) - 1 : int'(frame));
       end
     end
     run_frames(1);
@@ -817,8 +819,9 @@
     ring_timeout_case();
     stop_frames();
     drain_block();
+    // Records are dropped on purpose here, so the ring holds fewer than every frame's; the
+    // drop counters account for the rest in final_checks
     final_checks(1'b1);
-    check_record_count();
     $display("FIGURE ring_errors error responses %0d records in the ring %0d of a previous ring %0d of forgotten bursts %0d",
              axi.error_responses, sb.ring_records, sb.old_ring_records, axi.forgotten_records);
   endtask

@@ -22,7 +22,7 @@
   // Counters of the ingress against the testbench once the lanes have been quiet a while
   task automatic compare_ingress_counters(string what);
     bit [31:0] data;
-    string names[6] = '{"ACCEPTED", "REJ_PARITY", "REJ_PIEL", "REJ_WINDOW", "REJ_PHASE", "REJ_FINE"};
+    string names[6] = '{"ACCEPTED", "REJ_PARITY", "REJ_PIXEL", "REJ_WINDOW", "REJ_PHASE", "REJ_FINE"};
     longint expected[6];
     expected[0] = sb.accepted;
     expected[1] = sb.rejects[RejParity];
@@ -92,6 +92,7 @@
     bit [31:0] data;
     bit slverr;
     longint unsigned release_edge;
+    longint unsigned setup_seen;
     stream_e saved_stream = spad.stream;
     $display("reset %s in phase %0d of frame %0d at cycle %0d", what, sb.frames.phase,
              sb.frames.frame, cycle);
@@ -145,6 +146,7 @@
         end
         1: begin
           exact_transfer(1'b1, reg_addr("SEQ_LIMIT", 0), 32'd50, data, slverr);
+          setup_seen = apb.last_setup_cycle;
           apb.lock.put();
           sb.shadow_update("SEQ_LIMIT", 50, 0);
           if (slverr) fail($sformatf("%s: write in the first cycle after reset ended with PSLVERR", what));
@@ -158,9 +160,12 @@
                            data, slverr));
         end
       endcase
-      if (kind != 1) apb.lock.put();
-      if (apb.last_setup_cycle != release_edge + 3)
-        fail($sformatf("%s: access setup at edge %0d, release at %0d", what, apb.last_setup_cycle,
+      if (kind != 1) begin
+        setup_seen = apb.last_setup_cycle;
+        apb.lock.put();
+      end
+      if (setup_seen != release_edge + 3)
+        fail($sformatf("%s: access setup at edge %0d, release at %0d", what, setup_seen,
                        release_edge));
     end
     // Counters are compared once the lanes are quiet; markers keep coming
