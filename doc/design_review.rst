@@ -23,9 +23,12 @@ current design. A row whose test does not exist yet says so.
      - critical
      - An abort rejects events, drains, clears the half with the clear engine, and starts
        the next frame at the first marker after the clear.
-     - ``make test-top-abort``: the invariants hold across aborts in the coarse phase, the
-       gap and the fine phase, and every pixel of each aborted frame gets one record with
-       cause sequence
+     - ``make test-top-abort`` and ``make test-top-abort_phases`` (a backward jump and a
+       forward jump beyond ``SEQ_LIMIT`` in the coarse phase, the gap with the search running
+       and the fine phase): both invariants hold across every abort, every pixel of each
+       aborted frame gets one record with cause sequence after the records under way, and
+       the next frame starts at the first marker after the clears with exact records. Both
+       pass.
    * - R2
      - The wrap sweep undoes its own stale mark two sweeps later, and marking at exactly
        half the wrap leaves no margin for the sweep's duration.
@@ -47,7 +50,10 @@ current design. A row whose test does not exist yet says so.
      - A tail estimates the last frame before the block is idle with both halves clear.
        The first frame after reset, enable or abort estimates nothing. Calibration writes
        wait for idle.
-     - The tail is built in the sequencer. No test drives a disable in each phase yet
+     - ``make test-top-disable_phases`` passes: a disable in the coarse phase, the gap and
+       the fine phase, the tail records of every pixel within the tail deadline, idle with
+       both halves zero, new calibration and the self-test while idle, then exact records
+       with the new calibration
    * - R5
      - The host reads word 0 of pixel 5, an interrupt handler reads pixel 9, and words 1 to
        3 then come from pixel 9's snapshot with no error.
@@ -76,7 +82,9 @@ current design. A row whose test does not exist yet says so.
        spreads the named structured streams. A stream built for one bank still loses
        events, all counted. This limit is in the known-issues list.
      - ``make test-top-throughput`` (zero drops for every named stream, the one-bank stream
-       with every loss counted) and ``make test-accum``
+       with every loss counted), ``make test-top-single_bank`` (the one-bank stream through a
+       short coarse phase, every loss counted, the previous frame's estimation on time with
+       ``DEADLINE_MISSES`` 0, which passes on the current design) and ``make test-accum``
    * - R9
      - Every pixel hits one bin, and eight bank pipelines report saturation losses in one
        cycle to a two-port loss counter.

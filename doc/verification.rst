@@ -185,8 +185,13 @@ Records
    Every record on the res channel must come in pixel order within its frame, carry the
    frame's timestamp, and equal ``ref_fine`` on the pixel's fine words, the context of its
    frame, the shadow calibration and the frame's degraded flag from the tracker. A record
-   with no fine histogram or no context behind it fails. Records with cause deadline,
-   sequence or watchdog are counted and not modelled. Every record that reaches memory must
+   with no fine histogram or no context behind it fails. Records with cause deadline are
+   counted and not modelled. A record with cause sequence must belong to an aborted frame and
+   come after every record of the frames before it, and one with cause watchdog to a frame
+   that ended. Both must equal the model's record of the frame's number, timestamp and
+   degraded flag with no returns, and a context entry given up by the watchdog must equal the
+   model's empty entry. A frame's timestamp must be the prescaled count of cycles since reset
+   at its first marker, within eight cycles. Every record that reaches memory must
    have a valid check code, sit in the next ring slot, not repeat a pixel of its frame, and
    equal the next record the estimator produced, apart from records that the result store
    dropped. The drops must equal ``RING_DROP_FULL`` plus ``RING_DROP_FIFO``.
@@ -545,13 +550,12 @@ present.
 Not covered
 -----------
 
-These parts of the plan are not in the top-level tests yet: the ECC injection campaign
-(one fault of each kind per pixel and frame), stuck address bits, the ``INJECT`` registers
-and the maintenance port, lost markers across a frame boundary and the
-re-grid rule (modelled by the tracker, not driven), the watchdog, the wrap sweep and the
-last-good table with its freshness check, ring re-enable with bursts outstanding, and the
-10,000-pixel accuracy run, which belongs to the fine estimator's testbench. The frame
-timestamp is checked for consistency within a frame, not against the prescaler. The testbench does not judge the exact cycle at
+These parts of the plan are not in the top-level tests yet: the ``INJECT`` registers and
+maintenance writes, lost markers across a frame boundary and the re-grid rule (modelled by
+the tracker, not driven), the wrap sweep and the last-good table with its freshness check,
+and the 10,000-pixel accuracy run, which belongs to the fine estimator's testbench. The ECC
+campaign judges the error log by its first event only, because a frame holds one fault per
+pixel. The testbench does not judge the exact cycle at
 which the marker timeout ends the phase, only that events are rejected from 16 cycles after
 it on.
 
