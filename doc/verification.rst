@@ -399,8 +399,8 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        the re-arm, the forgotten bursts' responses in neither ``RING_WPTR`` nor
        ``RING_SENT``, the next frames' records in the ring
    * - ``test-top-watchdog``
-     - ``WATCHDOG`` of 200 cycles for three frames, then 0, with AW and W always ready and B
-       within 8 cycles
+     - ``WATCHDOG`` of 200 cycles for three frames, 12 cycles through one peak search, then
+       0, with AW and W always ready and B within 8 cycles
      - :doc:`interface` (Aborted frames and watchdogs): one record per pixel, causes 0 and 4
        only, some of them 4, given-up contexts and records as :doc:`peak` and :doc:`fine`
        give them, ``WATCHDOGS`` at least the given-up contexts and records (it also counts
@@ -468,6 +468,53 @@ Seed 1, every assertion on.
    * - ``test-top-ecc``
      - ``ECC_CORRECTED`` 1, ``ECC_UNCORRECTABLE`` 1, one pixel flagged
      -
+   * - ``test-top-inject_single``
+     - 234 flips (3 columns of 39 bits, coarse and fine half), 186 in data or check bits:
+       ``ECC_CORRECTED`` 186, ``ECC_UNCORRECTABLE`` 0, no pixel flagged, 512 records exact
+     - every single-bit error corrected
+   * - ``test-top-inject_double``
+     - 1,395 double-bit errors in 14 frames: ``ECC_UNCORRECTABLE`` 1,395, ``ECC_CORRECTED`` 0,
+       1,395 pixels flagged, each with a record of cause ECC, every other record exact
+     - every double-bit error flagged
+   * - ``test-top-inject_address_0`` to ``_7``
+     - 22 stuck row bits per bank, 176 in all: an address error in every window, the log
+       with the bank and the column of the fault in every window, 824 to 1,201 events behind
+       the stuck bits per bank, 22,941 to 23,164 uncorrectable events and 3,983 to 4,093
+       flagged pixel halves per bank, no corrected event, every unflagged pixel exact
+     - every stuck address bit flagged
+   * - ``test-top-ecc_mid_search``
+     - three double-bit errors three pixels ahead of the scan at pixels 10, 50 and 90, each
+       pixel's context and record cause ECC with no window, the log exact
+     - as specified
+   * - ``test-top-resets``
+     - five resets in mid-traffic, each access in the first cycle after reset without
+       PSLVERR, the cut ``SEQ_LIMIT`` write read back as 77, 384 exact records after the last
+       reset, six frame timestamps within eight cycles of the prescaled count
+     - as specified
+   * - ``test-top-abort_phases``
+     - six aborts, 768 records with cause sequence (128 per aborted frame), 1,152 other
+       records exact, 14,467 events of cleared halves, ``FRAMES`` 15
+     - one record per pixel of each aborted frame
+   * - ``test-top-disable_phases``
+     - the tail's last record 16,111, 16,816 and 17,557 cycles after the end marker for a
+       disable in the coarse phase, the gap and the fine phase; ``SELFTEST_STATUS`` 0x3F02
+       each time; 1,408 records exact
+     - within the tail deadline of 90,000 cycles
+   * - ``test-top-single_bank``
+     - 109,034 of 144,000 coarse events dropped, all counted, no record with cause deadline,
+       ``DEADLINE_MISSES`` 0
+     - previous frame on time, invariant exact
+   * - ``test-top-ring_errors``
+     - SLVERR and DECERR: 128 records dropped while halted, the next frame's 128 records in
+       the ring after the re-arm; timeout: halt seen by a read set up two cycles after the last
+       W beat plus ``WATCHDOG``, 5 records of forgotten bursts counted nowhere
+     - as specified
+   * - ``test-top-watchdog``
+     - 384 records in the three frames with the watchdog set, 356 with cause 0 and 28 with
+       cause 4 (27 given up by the estimator, 1 by the search at 12 cycles), ``WATCHDOGS``
+       28, longest time from a pixel's last scan word to its record 498 cycles and to its
+       context 21 cycles
+     - one record per pixel, causes 0 and 4
 
 Run time
 ~~~~~~~~
@@ -480,7 +527,10 @@ cannot be cut without dropping a check. The compile of the default build takes a
 of CPU time, and the small and wide builds, compiled without C++ optimization, about 55 s
 each. ``test-top-throughput`` simulates 5.3 million cycles at two events a cycle (100 to 110
 s alone), because every named stream needs its own full 400-shot coarse phase. The other
-tests take 30 s or less each, ``test-top-clip_fine`` (1.46 million cycles) about 25 s.
+tests take 30 s or less each, ``test-top-clip_fine`` (1.46 million cycles) about 25 s. The integrity and recovery tests
+(``test-top-inject_single`` to ``test-top-watchdog`` in the plan) took from 24 s to 176 s
+each, about 27 min of CPU time together, most of it the eight ``test-top-inject_address``
+runs of 24 frames each.
 
 Cover points
 ------------

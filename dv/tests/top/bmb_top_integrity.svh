@@ -829,6 +829,7 @@
   // Engine watchdogs below the estimator's computing time per pixel with a target. The AI
   // side answers fast enough for the ring watchdog, which shares the register.
   localparam int unsigned EngineWatchdog = 200;
+  localparam int unsigned SearchWatchdog = 12;
 
   task automatic test_watchdog();
     bit [31:0] expiries;
@@ -838,6 +839,8 @@
     int unsigned small_to;
     int unsigned exact_from;
     longint causes[8];
+    longint search_before;
+    longint search_given_up;
     reset_block();
     wait_cleared();
     setup_block(CampaignCoarse, CampaignGap, CampaignFine);
@@ -855,7 +858,16 @@
     clear_status(32'hFFFF);
     pop_vectors(counts);
     reg_write("WATCHDOG", EngineWatchdog);
-    run_frames(3);
+    run_frames(2);
+    // A gap shorter than the search's finishing steps between two pixels, so the search gives
+    // pixels up too. Responses come within ten cycles of the last W beat, inside it.
+    wait_frame_index(sb.frames.frame, CampaignCoarse - 1);
+    search_before = sb.watchdog_ctx;
+    reg_write("WATCHDOG", SearchWatchdog);
+    wait_frame_index(sb.frames.frame, CampaignCoarse + CampaignGap + 1);
+    reg_write("WATCHDOG", EngineWatchdog);
+    search_given_up = sb.watchdog_ctx - search_before;
+    run_frames(1);
     reg_write("WATCHDOG", 0);
     exact_from = sb.frames.frame;
     small_to = exact_from - 1;
@@ -880,7 +892,11 @@
              sb.watchdog_ctx, sb.fine_watchdogs);
     if (causes[1] + causes[2] + causes[3] + causes[5] + causes[6] + causes[7] != 0)
       fail("records other than cause 0 and 4 with the small watchdog");
+    $display("FIGURE watchdog %0d cycles through one peak search: %0d contexts given up",
+             SearchWatchdog, search_given_up);
     if (causes[4] == 0) fail("no watchdog expired with WATCHDOG below the estimator's time per pixel");
+    if (search_given_up == 0)
+      fail($sformatf("no context given up with WATCHDOG %0d through a peak search", SearchWatchdog));
     // Every expiry counts, also one that an engine ignores or merges with a pixel it has
     // already given up (Frame sequencer, Watchdogs), so the count is a lower bound
     if (longint'(expiries) < sb.watchdog_ctx + sb.fine_watchdogs)
