@@ -12,8 +12,10 @@ Running it
 ``make synth`` needs the OpenROAD flow, with ``FLOW_HOME`` set to its ``flow`` folder, and
 ``yosys``, ``openroad``, ``sta`` and ``python3`` on the path. Every run synthesizes from
 scratch into ``$(BUILD)/synth``. ``RTL`` can point at another RTL folder, as for the other
-targets. Synthesis takes about a quarter of an hour, most of it in ABC, and needs a little over
-1 GB of memory. The timing run takes under a minute.
+targets. The flat synthesis alone takes about a quarter of an hour, most of it in ABC, and
+needs a little over 1 GB of memory. With the hierarchical run beside it (see below), the
+whole target took 39 minutes on a shared eight-core machine. The timing run takes under a
+minute.
 
 .. list-table::
    :header-rows: 1
@@ -22,19 +24,36 @@ targets. Synthesis takes about a quarter of an hour, most of it in ABC, and need
    * - File in ``$(BUILD)/synth``
      - Contents
    * - ``synth_report.txt``
-     - Summary: slack, cells and area, slack by unit, the worst paths
+     - Summary: slack, cells and area, cells and area by unit, slack by unit, the worst
+       paths
    * - ``sta/sta_worst10.txt``
      - The ten worst paths in full, with fanout, load and slew
    * - ``sta/sta_summary.txt``
      - Start point, end point and slack of the worst path to every endpoint
    * - ``flow/results/asap7/bmb_tcspc/base/1_2_yosys.v``
      - Netlist
-   * - ``flow.log``, ``sta/sta.log``
-     - Logs of the flow and of OpenSTA
+   * - ``flow_hier/reports/asap7/bmb_tcspc/base/synth_stat.txt``
+     - Cells and area of every module from the run that keeps the hierarchy
+   * - ``flow.log``, ``flow_hier.log``, ``sta/sta.log``
+     - Logs of the two flow runs and of OpenSTA
+
+``make synth`` runs the flow twice, side by side. The first run flattens the design as
+usual, and its netlist is the one that is timed and whose totals are reported. A flat
+netlist no longer tells which unit a gate came from, so the second run sets
+``SYNTH_HIERARCHICAL=1`` and keeps the hierarchy, and its own ``stat`` gives the cells and
+area of each module. The yosys-slang front end names every elaborated module after its one
+instance (``bmb_accum_bank$bmb_tcspc.u_accum.g_bank[0].u_bank``), so the report adds up the
+modules at and below each unit's instance path. The flow's ``SYNTH_MINIMUM_KEEP_SIZE`` of
+1,000 NAND2 equivalents flattens small modules into their parents, which keeps their cells
+inside the same unit. The second run is only counted and never timed. Because no logic is
+optimized across the kept boundaries, its totals differ slightly from the flat run, and the
+report prints both. The two runs take two cores.
 
 The target fails when the flow fails, when OpenSTA reports an error or a warning or stops
-early, and when a report section is missing or has a line that cannot be parsed. Negative
-slack does not fail it. The report then says ``VIOLATED`` and lists the failing paths, so a
+early, and when a report section is missing or has a line that cannot be parsed. The cells
+by unit must account for every cell of the hierarchical run, every unit and each of the
+eight banks must have cells, and both runs must hold the same macros. Negative slack does
+not fail it. The report then says ``VIOLATED`` and lists the failing paths, so a
 timing miss is a result to read and not a broken build.
 
 The pieces are ``syn/config.mk`` (flow settings), ``syn/bmb_tcspc.sdc`` (constraints),
@@ -125,19 +144,19 @@ Measured with ``make synth`` on the default build, slow corner, on the RTL of th
      - Value
      - Unit
    * - Worst setup slack
-     - -581.3
+     - 56.5
      - ps
    * - Total negative slack
-     - -460,471.3
+     - 0.0
      - ps
    * - Failing endpoints
-     - 1,632 of 41,394
+     - 0 of 41,706
      -
    * - Standard cells
-     - 315,693
+     - 316,949
      -
    * - Standard cell area
-     - 40,654.4
+     - 40,901.2
      - µm²
    * - SRAM macros (``fakeram7_2048x39``)
      - 24
@@ -146,14 +165,17 @@ Measured with ``make synth`` on the default build, slow corner, on the RTL of th
      - 80,492.6
      - µm²
    * - Total area
-     - 121,147.0
+     - 121,393.8
      - µm²
 
-450 MHz is missed. Every failing endpoint is in the accumulator's bank queues. The paths start
-at the read pointer of an ingress lane FIFO and run through the bank's new same-row merge
-(a row compare against every queued entry and the merged increment) into the queue head
-register. Before that merge was added, the same flow gave +69.0 ps worst slack with 295,888
-cells, so the merge compare must be pipelined. The worst path into each other unit:
+450 MHz is met before placement. The worst path is in the register unit, from ``paddr_i``
+through the address decode and the shot-count sum checks to ``error_q``, and starts with the
+input delay of 667 ps. It had 282.5 ps in the release before. The register RTL has not
+changed since, so the difference comes from how ABC mapped the whole netlist. It is the
+register unit's path to fix if placement costs more than its margin. The accumulator's worst path is now the hold stage's add (200.1 ps). The bank
+queue paths that missed by 581.3 ps before the push stage now have at least 830.6 ps, and a
+lane FIFO of the ingress reaches a push stage with 933.9 ps to spare. The worst path into
+each unit:
 
 .. list-table::
    :header-rows: 1
@@ -162,46 +184,106 @@ cells, so the merge compare must be pipelined. The worst path into each other un
    * - Unit
      - Slack (ps)
      - Worst path
-   * - ``bmb_accum``
-     - -581.3
-     - Read pointer of a lane FIFO in the ingress to the head register of a bank
    * - ``bmb_regs``
-     - 282.5
+     - 56.5
      - ``paddr_i`` to ``error_q`` (write checks)
+   * - ``bmb_accum``
+     - 200.1
+     - ``fix_valid_q`` of a bank to its ``hold_word_q`` (the saturating add)
    * - ``bmb_peak``
-     - 330.2
+     - 335.1
      - ``taps_q`` to ``tap_square_sum_q``
    * - ``bmb_ingress``
-     - 363.0
+     - 353.6
      - ``slot_pixel`` to ``count_q`` in the loss counters
    * - ``bmb_fine``
-     - 485.0
+     - 417.9
      - ``st_count_q`` to ``buf_peak_count_q``
    * - ``bmb_result``
-     - 536.6
+     - 452.4
      - ``res_o`` of the fine estimator to ``in_record_q``
    * - ``bmb_seq``
-     - 576.5
+     - 497.4
      - ``frame_end_q`` to ``degraded_frames_q``
    * - Top-level ports
-     - 1314.7
+     - 1303.8
      - ``count_o`` of the interrupt queue to ``irq_o``
+
+Cells and area of each unit come from the run that keeps the hierarchy (see Running it).
+The area includes the macros, so the accumulator and its banks carry the 24 SRAM macros.
+That run has 344,229 standard cells in total against 316,949 in the flat run, because no
+logic is optimized across the kept module boundaries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 15 25
+
+   * - Instance
+     - Standard cells
+     - Macros
+     - Area (µm²)
+   * - ``u_ingress``
+     - 87,955
+     - 0
+     - 10,531.7
+   * - ``u_accum``
+     - 90,227
+     - 24
+     - 92,580.7
+   * - ``u_accum.g_bank[0..7].u_bank``, each
+     - 9,005 to 9,528
+     - 3
+     - 11,278.6 to 11,337.0
+   * - ``u_peak``
+     - 31,970
+     - 0
+     - 3,737.8
+   * - ``u_fine``
+     - 68,565
+     - 0
+     - 9,222.0
+   * - ``u_seq``
+     - 3,685
+     - 0
+     - 516.6
+   * - ``u_result``
+     - 37,222
+     - 0
+     - 5,242.3
+   * - ``u_regs``
+     - 24,591
+     - 0
+     - 3,177.8
+   * - ``bmb_tcspc`` (ports, reset synchronizer)
+     - 14
+     - 0
+     - 1.6
 
 Timing fixes in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Two paths are shaped for 450 MHz. In their plain form they miss it, and the structure
+Three paths are shaped for 450 MHz. In their plain form they miss it, and the structure
 below leaves everything seen at the ports as it is.
+
+The accumulator's bank queue merges a request into a waiting entry of the same row. Done in
+the cycle the request arrives, the path ran from the read pointer of an ingress lane FIFO
+through the lane merge, the bank hash, the row compare against all 16 entries and the merged
+increment into the queue head register, and missed 450 MHz by 581 ps. Each bank now
+registers its two requests in a push stage and compares the staged requests with the queue
+in the next cycle. The fill level that ``inc_ready_o`` is made from counts the staged
+requests, so it is still a function of flops. See the Push stage section of the accumulator
+document.
 
 The accumulator's hold stage must add an increment to its word in the cycle the increment
 arrives, because it absorbs back-to-back requests for the same word. The path goes from the
-queue head through the row compares against every pipeline stage, the merge of pending
-increments and the saturating add. Each bank keeps its queue head in a register, loaded
-with the entry that will be at the read pointer after this cycle's pop, merges and pushes,
-so the compares start from a flop and not from the queue. The
-saturating add finds a counter's overflow from its headroom (the inverted count) and the
-short delta, and adds the overflow to the clip count with a carry select. So the late delta
-never runs through a counter's carry chain and the 22-bit clip adder in series.
+queue head through the merge of pending increments and the saturating add. Each bank keeps
+its queue head in a register, loaded with the entry that will be at the read pointer after
+this cycle's pop, merges and pushes, and registers the row compares of that entry against
+the syndrome, correct and hold stages along with it, so neither the compares nor the queue
+are in this path. The saturating add finds a counter's overflow from its headroom (the
+inverted count) and the short delta, and adds the overflow to the clip count with a carry
+select. So the late delta never runs through a counter's carry chain and the 22-bit clip
+adder in series.
 
 The register unit checks a write to a shot count against the sum of all three counts. Each
 of the three sums is formed with the written value in its place, and the address decode

@@ -43,6 +43,16 @@ checks of the outputs in reset (no AXI valid or BREADY, no PREADY, ``irq_o`` low
      - Monitor bound into ``bmb_tcspc`` on the unit channels (scan, clip, ctx, res)
    * - ``dv/tb/bmb_tb_util.svh``, ``bmb_tb_regs.svh``
      - Register access, frame setup, the end-of-test checks
+   * - ``dv/tb/bmb_tb_table.svh``, ``bmb_tb_age_check.svh``
+     - Model of the timestamp, the last-good table, its readout words, snapshot and sweep,
+       and the checker of the third invariant on every W beat and every table read
+   * - ``dv/tb/bmb_tb_table_mon.sv``
+     - Monitor bound into ``bmb_tcspc`` that feeds the table model and the age check
+   * - ``dv/tb/bmb_tb_ram_hook.sv``
+     - Hook bound into every ``fakeram7_128x64`` model, so a test can flip, peek, poke and
+       stick address bits of the table's macros without naming their hierarchy
+   * - ``dv/tests/top/bmb_top_table.svh``
+     - The tests of the last-good table, the sweep, the record age and the self-test
    * - ``dv/tests/top/bmb_top_tests.svh``, ``bmb_top_directed.svh``
      - The tests, picked at run time with ``+TEST=<name>``
    * - ``dv/tb/bmb_top_model_check.py``
@@ -202,6 +212,27 @@ Ring
    At the end ``RING_WPTR`` must equal those records up to the first error response, and
    ``RING_SENT`` all OKAY records.
 
+Record age and the last-good table
+   The testbench keeps its own timestamp, which advances every ``TS_PRESCALE + 1`` cycles
+   from reset, and its own list of sweeps (every crossing of a multiple of 32,768 ticks).
+   The block's prescaler phase is not specified to the cycle, so every check allows two
+   ticks plus four cycles. Every record's TIMESTAMP must be the model's timestamp at its
+   frame's first marker. For every W beat the check code must be right, the frame must have
+   started, the record must not belong to a frame the sweep marked, and its age at the
+   earliest cycle it can have been committed (32 cycles before its burst's AWVALID, and not
+   before the estimator put it out) must be within ``MAX_AGE`` of its pixel. The same age
+   check applies to every entry read out of the table as data. The table model keeps, per
+   pixel, every good record the estimator produced that was not marked, and accepts a read
+   that matches the newest one surely written before the read, or any later one that may
+   have been written. A good record goes to the table from the result store's input stage,
+   so it counts as surely written ``Cfg.Pixels + 40`` cycles after the estimator put it out
+   (the update queue and the sweep's hold of the port included), unless a sweep in that time
+   may have marked it. It applies EMPTY, STALE (age above ``MAX_AGE`` or a sweep
+   mark), CORRUPT (a fault the test put in) in that order, and follows the snapshot from
+   each word-0 read. An uncorrectable entry over its age that the sweep has not marked may
+   read STALE or CORRUPT, because :doc:`interface` and :doc:`result_store` order these two
+   checks differently.
+
 Tests
 -----
 
@@ -301,6 +332,28 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
      - ``STATUS.IDLE`` at most 4,112 cycles after the last marker: the timeout, the clear
        of half 0 (at most the 2,048 cycles of the power-up clear) and 64 cycles for the
        drain and the read (:doc:`sequencer`, Abort)
+   * - ``test-top-watchdog``
+     - ``WATCHDOG`` of 4 cycles from coarse shot 60 to the fine start, so the peak search
+       gives up pixels at the edges of its scan, and 300 cycles otherwise, so the
+       estimator gives up pixels that take long. Three frames with every checker, the
+       WATCHDOG event
+     - at least one context entry and one record of the estimator's own with cause
+       watchdog, every other record against the model, one record per pixel and frame
+       (:doc:`interface`, Aborted frames and watchdogs)
+   * - ``test-top-abort_close``
+     - Three frames aborted by backward jumps at coarse shot 2, 3,000 cycles apart, while
+       the estimation of the frame before them still runs, then one ordinary frame
+     - one record with cause sequence per pixel of each aborted frame, records in the
+       ring in the order in which their frames ended or were aborted, the abort queue
+       holding at least two frames at once (:doc:`sequencer`, Records of an aborted frame)
+   * - ``test-top-sweep``
+     - ``TS_PRESCALE`` 3 and frames of 80 shots, so wrap sweeps come every 131,072 cycles
+       and frames live through them at different ages. The sweeps are taken from the
+       timestamp, and the testbench marks a frame when a sweep since its start found it
+       16,384 ticks old or more
+     - ``ts_sweep_o`` exactly when the timestamp reaches a multiple of 32,768, and
+       ``stale`` of every record leaving the estimator equal to the testbench's mark, with
+       both marked and unmarked records in the run (:doc:`interface`, Record age)
    * - ``test-top-ecc``
      - A single-bit flip in a coarse word during accumulation, and a double-bit flip in a
        word of pixel 100 while the peak search of the next frame runs, both through the
@@ -325,6 +378,47 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        (the coarse phase gets the same stream, so the window is placed there)
      - more than 2^20 clipped increments, accepted events equal counts plus ``LOSS``
        exactly, no drop
+   * - ``test-top-table_inject``
+     - One frame and its tail fill the table. Through the hooks of the table's
+       ``fakeram7_128x64`` models: every bit of the stored word of four pixels flipped alone
+       in each macro column, every pair of bits of one word in each column, and each of the
+       seven row address bits stuck at 0 and at 1 in each column with every pixel read.
+       Bits 47:0 of a column word are stored and covered by its code and bits 63:48 are
+       unused (:doc:`result_store`, Last-good table).
+     - single-bit faults read the exact record and count once in ``TABLE_CORRECTED`` when
+       the bit is stored, pairs of stored bits and moved rows read CORRUPT and count in
+       ``TABLE_UNCORRECTABLE``, no wrong record reads as good (:doc:`design_review` R6)
+   * - ``test-top-sweep_stale``
+     - One frame fills the table, then ``TS_PRESCALE`` 0 with the block idle for five
+       sweeps. Pixel 37 is read every 300 to 1,500 cycles, one of its stored bits flipped
+       before the first sweep and two more once it reads STALE. The self-test runs every
+       fifth read and writes entries 0 and 1 against the sweep. Then ``TS_PRESCALE`` 15 with
+       frames running through one more sweep, pixel 37 kept from refreshing by a double-bit
+       histogram error in every gap and pixel 0 refreshed every frame.
+     - pixel 37 reads STALE at every read after its first STALE, pixel 0 never reads STALE
+       once refreshed, ``SWEEPS`` equals the model (:doc:`design_review` R2, R11)
+   * - ``test-top-age_long``
+     - Frames of 64, 16 and 64 shots, ``MAX_AGE`` of pixel p from 9,000 + 40p, three frames
+       at ``TS_PRESCALE`` 15 (a frame is about 10,100 ticks, so about a third of the records
+       is over age) and three at 3 (40,500 ticks, so the sweep marks every frame), a random
+       entry read every 1,000 to 2,000 cycles
+     - the age check on every W beat and every table read, records produced equal
+       ``RING_SENT`` plus ``RING_DROP_FULL``, ``RING_DROP_FIFO`` and ``RING_DROP_AGE``, every
+       marked or surely over-age record in ``RING_DROP_AGE``, ``SWEEP_MARKED`` at least the
+       entries the model marks (:doc:`design_review` R3)
+   * - ``test-top-snapshot``
+     - Every LG word of every pixel and every ``ERRLOG`` register read in the first cycle
+       after a reset of its own, the error log snapshot taken and dropped, every LG word after reset, then
+       three pairs A and B during frames: word 1 of A, word 0 of A and of B three pixels
+       before B's next record, words 1 to 3 of A and of B once B's new record is written
+     - EMPTY and NO-SNAPSHOT after reset, words 1 to 3 of A NO-SNAPSHOT, of B the entry as
+       of its word-0 read (:doc:`design_review` R5)
+   * - ``test-top-selftest_table``
+     - ``SELFTEST_CTRL.GO`` while enabled, during a frame and during its tail, then while
+       idle and disabled, with a write of ``CTRL.ENABLE`` straight after
+     - PSLVERR on the three refused starts and on the enable, ``SELFTEST_STATUS`` DONE with
+       every pass bit, the SELF_TEST event and vector, entries 0 and 1 EMPTY and every other
+       entry as the model holds it (:doc:`interface`, Self-test)
    * - ``test-top-inject_single``
      - Frames of 64, 16 and 24 shots. One bit flipped through the macro model in each of the
        39 positions of each of the three columns, one flip per pixel, in the coarse half of
@@ -341,15 +435,16 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
      - ``ECC_UNCORRECTABLE`` one per fault, the faulted pixel's record cause ECC with no
        returns, every other record cause 0 and exact, the log and one
        ECC_UNCORRECTABLE vector per frame
-   * - ``test-top-inject_address_0`` to ``_3``
-     - Each of the 11 row-address bits stuck at 0 and at 1 on two banks each (banks 0 and 1
-       to 6 and 7), the column turning with the bit, one per frame. The bit is stuck for four
-       fine shots (four coarse shots for the half bit stuck at 1), so reads and writes of that
-       macro go to the aliased row. On release every hidden row gets the contents of its
+   * - ``test-top-inject_address_0`` to ``_7``
+     - Each of the 11 row-address bits stuck at 0 and at 1 on one bank (bank n in test n),
+       one per frame, the column turning with the bit. The bit is stuck for four coarse
+       shots, in which ambient light writes every group of every pixel, and the half bit
+       stuck at 0 for four fine shots. On release every hidden row gets the contents of its
        alias, as a macro with the fault would still show them. Targets on every pixel.
-     - at least one address error per window, the log with kind address, the bank and the
-       column of the fault and a syndrome of an address column, the logged pixel's record
-       cause ECC, one vector, no corrected event, every pixel that is not flagged exact
+     - at least one event behind the stuck bit and one address error per window, the log
+       with kind address, the bank and the column of the fault and a syndrome of an address
+       column, the logged pixel's record cause ECC, one vector, no corrected event, every
+       pixel that is not flagged exact
    * - ``test-top-ecc_mid_search``
      - A double-bit error in the word with the most counts of the pixel three ahead of the
        scan, early, in the middle and late in the peak search, in three frames
@@ -398,7 +493,7 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        vector, a whole frame's records in ``RING_DROP_FULL``, the error registers cleared by
        the re-arm, the forgotten bursts' responses in neither ``RING_WPTR`` nor
        ``RING_SENT``, the next frames' records in the ring
-   * - ``test-top-watchdog``
+   * - ``test-top-watchdogs``
      - ``WATCHDOG`` of 200 cycles for three frames, 12 cycles through one peak search, then
        0, with AW and W always ready and B within 8 cycles
      - :doc:`interface` (Aborted frames and watchdogs): one record per pixel, causes 0 and 4
@@ -450,13 +545,26 @@ Seed 1, every assertion on.
        the queue empty
      - as specified
    * - ``test-top-marker_timeout``
-     - ``irq_o`` high 2,005 cycles and ``STATUS.IDLE`` 3,041 cycles after the last marker,
-       ``EVENT_STATUS`` 0x1000 and one MARKER_TIMEOUT vector
+     - ``irq_o`` high 2,005 cycles and ``STATUS.IDLE`` 3,038 cycles after the last marker,
+       ``EVENT_STATUS`` 0x1000 and one MARKER_TIMEOUT vector, 128 records with cause
+       sequence for the timed-out frame
      - at most 4,112
    * - ``test-top-clip_fine``
      - pixel 9: 2,844,000 accepted, 8,190 counts, ``LOSS`` 2,835,810, of which 139,905
        clipped in the coarse phase and 2,695,905 in the fine phase, no drop
      - more than 1,048,576 clipped in the fine phase, invariant exact
+   * - ``test-top-watchdog``
+     - 4 context entries and 6 records with cause watchdog, 506 records checked against
+       the model. The peak search gave up 2 pixels before their last word was taken and 2
+       after it
+     - at least one of each
+   * - ``test-top-abort_close``
+     - 3 aborted frames with 128 records with cause sequence each, up to 3 waiting in the
+       abort queue at once, 768 records in order
+     - 128 per aborted frame, at least 2 waiting
+   * - ``test-top-sweep``
+     - 3 sweeps, 128 records marked stale and 512 not, no wrong mark or pulse
+     - no wrong mark or pulse
    * - ``test-top-reset_fine_lost_marker``
      - ``COARSE_SHOTS`` 400 without PSLVERR, ``REJ_PHASE`` 2, ``ACCEPTED`` 0, 256 records
        after reset, ``SHOTS_LOST`` and ``DEGRADED_FRAMES`` 0
@@ -468,6 +576,34 @@ Seed 1, every assertion on.
    * - ``test-top-ecc``
      - ``ECC_CORRECTED`` 1, ``ECC_UNCORRECTABLE`` 1, one pixel flagged
      -
+   * - ``test-top-table_inject``
+     - three macro columns; 768 single-bit faults, all read exact; 6,048 double-bit faults,
+       the 3,384 in stored bits read CORRUPT; 42 stuck row address bits with 5,376 reads,
+       the 2,688 of moved rows read CORRUPT; ``TABLE_CORRECTED`` 2,880 and
+       ``TABLE_UNCORRECTABLE`` 6,072 as expected; no wrong record read as good
+     - no wrong record read as good (R6)
+   * - ``test-top-sweep_stale``
+     - ``TS_PRESCALE`` 0: five sweeps, the unrefreshed entry read 169 times, STALE from its
+       16th read on, three reads at a sweep (word-0 wait up to 137 cycles), 33 self-tests
+       against the sweep; ``TS_PRESCALE`` 15: the refreshed entry read 240 times, never
+       STALE; ``SWEEPS`` 6 and ``SWEEP_MARKED`` 126 as the model has them
+     - STALE at every read after the first (R2, R11)
+   * - ``test-top-age_long``
+     - 896 records, 185 sent, 711 in ``RING_DROP_AGE`` (401 of them marked by the sweep
+       before the estimator put them out), every W beat and every entry read as data within
+       its ``MAX_AGE`` (closest 9 ticks), ``SWEEP_MARKED`` 302 for at least 301 marked entries
+     - no record beyond its age limit, every record counted (R3)
+   * - ``test-top-snapshot``
+     - 518 reads in the first cycle after a reset (every LG word of 128 pixels and the six
+       ``ERRLOG`` registers), all EMPTY, NO-SNAPSHOT or an empty log; in three pairs B was
+       updated 420 to 610 cycles after its word-0 read and its words 1 to 3 still gave the
+       old entry; words 1 to 3 waited up to three cycles (known failure)
+     - words 1 to 3 without a wait state (R5)
+   * - ``test-top-selftest_table``
+     - ``SELFTEST_STATUS`` 0x0000_3F02, ``TABLE_UNCORRECTABLE`` +1, ``ECC_CORRECTED`` and
+       ``ECC_UNCORRECTABLE`` unchanged, ``EVENT_STATUS`` 0xC000, entries 0 and 1 EMPTY and
+       the other 126 unchanged, GO refused while enabled and during a frame
+     - :doc:`interface`, Self-test
    * - ``test-top-inject_single``
      - 234 flips (3 columns of 39 bits, coarse and fine half), 186 in data or check bits:
        ``ECC_CORRECTED`` 186, ``ECC_UNCORRECTABLE`` 0, no pixel flagged, 512 records exact
@@ -509,7 +645,7 @@ Seed 1, every assertion on.
        the ring after the re-arm; timeout: halt seen by a read set up two cycles after the last
        W beat plus ``WATCHDOG``, 5 records of forgotten bursts counted nowhere
      - as specified
-   * - ``test-top-watchdog``
+   * - ``test-top-watchdogs``
      - 384 records in the three frames with the watchdog set, 356 with cause 0 and 28 with
        cause 4 (27 given up by the estimator, 1 by the search at 12 cycles), ``WATCHDOGS``
        28, longest time from a pixel's last scan word to its record 498 cycles and to its
@@ -528,7 +664,7 @@ of CPU time, and the small and wide builds, compiled without C++ optimization, a
 each. ``test-top-throughput`` simulates 5.3 million cycles at two events a cycle (100 to 110
 s alone), because every named stream needs its own full 400-shot coarse phase. The other
 tests take 30 s or less each, ``test-top-clip_fine`` (1.46 million cycles) about 25 s. The integrity and recovery tests
-(``test-top-inject_single`` to ``test-top-watchdog`` in the plan) took from 24 s to 176 s
+(``test-top-inject_single`` to ``test-top-watchdogs`` in the plan) took from 24 s to 176 s
 each, about 27 min of CPU time together, most of it the eight ``test-top-inject_address``
 runs of 24 frames each.
 
@@ -590,27 +726,47 @@ The ``COVER`` lines count what each run reached. Counts below are from the runs 
 Known failures
 --------------
 
-A test that fails against the current design stays in ``make test`` and is listed in
-``TB_TOP_KNOWN_FAIL`` in ``dv/tb/Makefile.inc`` with its reason and, in a table here, with
-its stimulus, the expected and the seen result and the section that decides it. Such a test
-still runs and prints its figures and its failure, but does not fail the run. A listed test
-that passes prints a note that it should be taken off the list. No test is listed at
-present.
+The tests below fail against the current design. They stay in ``make test`` and are listed
+in ``TB_TOP_KNOWN_FAIL`` in ``dv/tb/Makefile.inc`` with their reasons. Each still runs,
+prints its figures and its failure with the reason, and does not fail the run. A listed test
+that passes prints a note that it should be taken off the list. Each case names the section
+that decides it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 50 25
+
+   * - Tests
+     - Stimulus, expected, seen
+     - Decided by
+   * - ``top-snapshot``
+     - Reads of ``LG`` words 1 to 3. Expected no wait state. Seen up to three, on 1,182 of
+       the 1,186 reads of the run. Every word read has the expected value. :doc:`registers`
+       (Bus behaviour) now allows a few cycles, so one of the two documents must change.
+     - :doc:`interface`, Last-good table
 
 Not covered
 -----------
 
 These parts of the plan are not in the top-level tests yet: the ``INJECT`` registers and
 maintenance writes, lost markers across a frame boundary and the re-grid rule (modelled by
-the tracker, not driven), the wrap sweep and the last-good table with its freshness check,
-and the 10,000-pixel accuracy run, which belongs to the fine estimator's testbench. The ECC
-campaign judges the error log by its first event only, because a frame holds one fault per
-pixel. The testbench does not judge the exact cycle at
+the tracker, not driven), a stale mark on an aborted frame waiting in the abort queue, the
+``LG_INJECT`` registers, and the 10,000-pixel accuracy run, which belongs to the fine
+estimator's testbench. The ECC campaign judges the error log by its first event only,
+because a frame holds one fault per pixel. The testbench does not judge the exact cycle at
 which the marker timeout ends the phase, only that events are rejected from 16 cycles after
 it on.
 
-When the last-good table is built, its tests must include these cases from
-:doc:`design_review`: an entry written at tick 0, one stored bit flipped before the first
-sweep, and a read at tick 65,636, which must return STALE and never data (R11); a marked
-entry with two flipped bits, which must never read as good; and a stuck address bit in one
-macro column of the table, injected per column, which must read CORRUPT (R12).
+The cases of :doc:`design_review` R11 and R12 for the last-good table are in
+``test-top-sweep_stale`` (a stored bit flipped before the first sweep, reads after each wrap
+of the entry's age, two more flipped bits once it is marked) and ``test-top-table_inject``
+(a stuck row address bit in each macro column).
+
+The table tests leave these gaps. A refreshed entry that never reads STALE cannot be shown
+at ``TS_PRESCALE`` 0: ``MAX_AGE`` is at most 16,383 ticks, so an entry reads STALE once its
+frame started 16,384 cycles ago, and every top-level frame is longer than that. So
+``test-top-sweep_stale`` shows it at ``TS_PRESCALE`` 15. At 0 no frame runs and the table is
+written only by the self-test, because the sweep would mark every frame before its records
+exist. The word-0
+read meets a sweep only as often as the test aims one at it, and the record path is never
+marked in the update queue on purpose.

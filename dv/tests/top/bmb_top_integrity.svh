@@ -10,7 +10,7 @@
                                "inject_address_1", "inject_address_2", "inject_address_3",
                                "inject_address_4", "inject_address_5", "inject_address_6",
                                "inject_address_7", "ecc_mid_search", "resets", "abort_phases",
-                               "disable_phases", "single_bank", "ring_errors", "watchdog"};
+                               "disable_phases", "single_bank", "ring_errors", "watchdogs"};
   int separate_test = -1;
   bit separate_done;
 
@@ -58,7 +58,7 @@
 
   initial begin
     wait (separate_test == 16);
-    test_watchdog();
+    test_watchdogs();
     separate_done = 1'b1;
   end
 
@@ -831,7 +831,7 @@
   localparam int unsigned EngineWatchdog = 200;
   localparam int unsigned SearchWatchdog = 12;
 
-  task automatic test_watchdog();
+  task automatic test_watchdogs();
     bit [31:0] expiries;
     bit [31:0] events;
     int unsigned counts[16];
@@ -884,15 +884,15 @@
     for (int frame = int'(small_from); frame <= int'(small_to); frame++)
       if (sb.cause_records.exists(frame))
         for (int cause = 0; cause < 8; cause++) causes[cause] += sb.cause_records[frame][cause];
-    $display("FIGURE watchdog longest time from a pixel's last scan word to its context %0d, to its record %0d cycles",
+    $display("FIGURE watchdogs longest time from a pixel's last scan word to its context %0d, to its record %0d cycles",
              sb.peak_gap_max, sb.fine_gap_max);
-    $display("FIGURE watchdog %0d cycles, frames %0d to %0d: records cause 0 %0d cause 4 %0d others %0d; WATCHDOGS %0d; search contexts given up %0d, estimator records given up %0d",
+    $display("FIGURE watchdogs %0d cycles, frames %0d to %0d: records cause 0 %0d cause 4 %0d others %0d; WATCHDOGS %0d; search contexts given up %0d, estimator records given up %0d",
              EngineWatchdog, small_from, small_to, causes[0], causes[4],
              causes[1] + causes[2] + causes[3] + causes[5] + causes[6] + causes[7], expiries,
              sb.watchdog_ctx, sb.fine_watchdogs);
     if (causes[1] + causes[2] + causes[3] + causes[5] + causes[6] + causes[7] != 0)
       fail("records other than cause 0 and 4 with the small watchdog");
-    $display("FIGURE watchdog %0d cycles through one peak search: %0d contexts given up",
+    $display("FIGURE watchdogs %0d cycles through one peak search: %0d contexts given up",
              SearchWatchdog, search_given_up);
     if (causes[4] == 0) fail("no watchdog expired with WATCHDOG below the estimator's time per pixel");
     if (search_given_up == 0)
