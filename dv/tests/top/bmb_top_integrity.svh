@@ -1,5 +1,4 @@
-// Integrity tests: ECC campaign through the macro models, ECC in the peak search, ring errors,
-// engine watchdogs and the one-bank stream
+// Top-level tests of the ECC, ring errors, watchdogs and bank conflicts
 
   `include "bmb_top_macro_hooks.svh"
 

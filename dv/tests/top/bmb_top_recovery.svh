@@ -1,5 +1,4 @@
-// Recovery tests: reset in each phase, aborts in each phase, disable in each phase with the
-// tail, calibration and the self-test
+// Top-level tests of reset, abort and disable in each phase
 
   initial begin
     wait (separate_test == 11);

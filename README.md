@@ -115,9 +115,7 @@ decision (see the fine estimator's Testbench files section). The range must stil
   sweep, the record age check at the ring (the timestamp input of the result store is
   unused), engine watchdogs, the ring re-arm after an error response beyond disable and
   enable, and the host self-test. The interrupt sources for them exist but never fire.
-- Not tested at the top level yet: disable in each phase with the tail, the ECC injection
-  campaign over every pixel and frame, the maintenance and injection registers, ring
-  re-enable with bursts outstanding.
+- Not tested at the top level yet: maintenance writes and the injection registers.
 - 450 MHz is met before placement with little margin for the wire delay that placement will
   add. The worst path is in the register unit (`paddr_i` to the write-check flag, +56.5 ps).
   It had +282.5 ps in the release before with the same register RTL, so the mapping of the
