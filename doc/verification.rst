@@ -614,8 +614,8 @@ Seed 1, every assertion on.
      - every double-bit error flagged
    * - ``test-top-inject_address_0`` to ``_7``
      - 22 stuck row bits per bank, 176 in all: an address error in every window, the log
-       with the bank and the column of the fault in every window, 824 to 1,201 events behind
-       the stuck bits per bank, 22,941 to 23,164 uncorrectable events and 3,983 to 4,093
+       with the bank and the column of the fault in every window, 876 to 1,142 events behind
+       the stuck bits per bank, 22,969 to 23,109 uncorrectable events and 4,015 to 4,057
        flagged pixel halves per bank, no corrected event, every unflagged pixel exact
      - every stuck address bit flagged
    * - ``test-top-ecc_mid_search``
@@ -632,23 +632,24 @@ Seed 1, every assertion on.
        records exact, 14,467 events of cleared halves, ``FRAMES`` 15
      - one record per pixel of each aborted frame
    * - ``test-top-disable_phases``
-     - the tail's last record 16,111, 16,816 and 17,557 cycles after the end marker for a
+     - the tail's last record 17,986, 16,613 and 16,338 cycles after the end marker for a
        disable in the coarse phase, the gap and the fine phase; ``SELFTEST_STATUS`` 0x3F02
        each time; 1,408 records exact
      - within the tail deadline of 90,000 cycles
    * - ``test-top-single_bank``
-     - 109,034 of 144,000 coarse events dropped, all counted, no record with cause deadline,
+     - 109,030 of 144,000 coarse events dropped, all counted, no record with cause deadline,
        ``DEADLINE_MISSES`` 0
      - previous frame on time, invariant exact
    * - ``test-top-ring_errors``
      - SLVERR and DECERR: 128 records dropped while halted, the next frame's 128 records in
-       the ring after the re-arm; timeout: halt seen by a read set up two cycles after the last
-       W beat plus ``WATCHDOG``, 5 records of forgotten bursts counted nowhere
+       the ring after the re-arm; timeout: halt seen by a read set up eight cycles after the
+       last W beat plus ``WATCHDOG`` (reads every eight cycles), 4 records of forgotten bursts
+       counted nowhere
      - as specified
    * - ``test-top-watchdogs``
-     - 384 records in the three frames with the watchdog set, 356 with cause 0 and 28 with
-       cause 4 (27 given up by the estimator, 1 by the search at 12 cycles), ``WATCHDOGS``
-       28, longest time from a pixel's last scan word to its record 498 cycles and to its
+     - 384 records in the three frames with the watchdog set, 355 with cause 0 and 29 with
+       cause 4 (28 given up by the estimator, 1 by the search at 12 cycles), ``WATCHDOGS``
+       29, longest time from a pixel's last scan word to its record 685 cycles and to its
        context 21 cycles
      - one record per pixel, causes 0 and 4
 
@@ -664,8 +665,8 @@ of CPU time, and the small and wide builds, compiled without C++ optimization, a
 each. ``test-top-throughput`` simulates 5.3 million cycles at two events a cycle (100 to 110
 s alone), because every named stream needs its own full 400-shot coarse phase. The other
 tests take 30 s or less each, ``test-top-clip_fine`` (1.46 million cycles) about 25 s. The integrity and recovery tests
-(``test-top-inject_single`` to ``test-top-watchdogs`` in the plan) took from 24 s to 176 s
-each, about 27 min of CPU time together, most of it the eight ``test-top-inject_address``
+(``test-top-inject_single`` to ``test-top-watchdogs`` in the plan) took from 19 s to 150 s
+each, about 24 min of CPU time together, most of it the eight ``test-top-inject_address``
 runs of 24 frames each.
 
 Cover points
