@@ -629,7 +629,7 @@ Seed 1, every assertion on.
      - as specified
    * - ``test-top-abort_phases``
      - six aborts, 768 records with cause sequence (128 per aborted frame), 1,152 other
-       records exact, 14,467 events of cleared halves, ``FRAMES`` 15
+       records exact, 14,470 events of cleared halves, ``FRAMES`` 15
      - one record per pixel of each aborted frame
    * - ``test-top-disable_phases``
      - the tail's last record 17,986, 16,613 and 16,338 cycles after the end marker for a
