@@ -4,17 +4,20 @@ Verification
 We check the block at two levels. The accumulator and the fine estimator, the two hardest
 units, have testbenches of their own (``make test-accum`` and ``make test-fine``, described
 in :doc:`accumulator` and :doc:`fine`). Everything else is checked at the top level, where a
-SystemVerilog testbench drives ``bmb_tcspc`` through its ports exactly as a sensor, a host and
-a DRAM would, and compares what comes out with a transaction-level reference model written
-from the specification. The top-level testbench is the subject of this document.
+SystemVerilog testbench drives ``bmb_tcspc`` through its ports exactly as a sensor, a host
+and a DRAM would, and compares what comes out with a transaction-level reference model
+written from the specification. The top-level testbench is the subject of this document.
 
 Environment
 -----------
 
-The testbench runs under Verilator with ``--timing``, classes and mailboxes, and no UVM. It
-starts from random initial state (``+verilator+rand+reset+2`` with a fixed seed). The clock
-is 450 MHz. ``rst_ni`` is pulled low a quarter period before the first clock edge, so every
-asynchronous reset with a falling edge behind it fires whatever the random state.
+The testbench runs under Verilator with ``--timing``, classes and mailboxes, and no UVM.
+Every top-level run starts from random initial state. The simulators are compiled with
+``--x-assign unique --x-initial unique`` and every run gets ``+verilator+rand+reset+2
++verilator+seed+N``, where N is the test's fixed seed (``TB_TOP_SEED``), so every flop
+without a reset and every explicit X starts from a random value that the seed repeats. The
+clock is 450 MHz. ``rst_ni`` is pulled low a quarter period before the first clock edge, so
+every asynchronous reset with a falling edge behind it fires whatever the random state.
 
 The random state can also start the internal reset (the output of the reset synchronizer)
 low. It then has no falling edge, and the flops behind it are reset only by the first rising
@@ -22,8 +25,9 @@ edge of the clock, as :doc:`interface` (Clock and reset) allows. At that edge an
 sampled is random, so the testbench switches assertions off at time 0 (``$assertoff``) and
 back on once the first rising edge with ``rst_ni`` low has passed (``$asserton``). Its own
 checks of the outputs in reset (no AXI valid or BREADY, no PREADY, ``irq_o`` low while
-``rst_ni`` is low) and the channel monitor start from the second edge as well. A run with
-``+verilator+noassert`` keeps the design's assertions off throughout.
+``rst_ni`` is low) and the channel monitor start from the second edge as well.
+``test-top-reset_first`` checks the outputs from the first edge, a quarter period after it.
+A run with ``+verilator+noassert`` keeps the design's assertions off throughout.
 
 .. list-table::
    :header-rows: 1
@@ -163,11 +167,11 @@ phase that events belong to comes from the testbench's own frame tracker, which 
 markers it sent through the rules of :doc:`interface` and :doc:`sequencer`. Calibration
 values come from a shadow of the registers the test wrote, never from the design.
 
-The double-precision model ``dv/model/bmb_fine_model.py`` bounds the accuracy. The model test
-writes every record, with its context and fine counts, in the fine estimator's case-file
-format, and ``bmb_top_model_check.py`` compares the single-target pixels with the model by
-the rules of :doc:`fine` (Comparison), the retry with the background moved by one Q.8 step
-included.
+The double-precision model ``dv/model/bmb_fine_model.py`` bounds the accuracy. The model
+test writes every record, with its context and fine counts, in the fine estimator's
+case-file format, and ``bmb_top_model_check.py`` compares the single-target pixels with the
+model by the rules of :doc:`fine` (Comparison), the retry with the background moved by one
+Q.8 step included.
 
 Checkers
 --------
@@ -207,7 +211,8 @@ Records
    dropped. The drops must equal ``RING_DROP_FULL`` plus ``RING_DROP_FIFO``.
 
 Ring
-   A host process reads ``RING_WPTR`` every 2,000 to 4,000 cycles, fails if it is ahead of
+   A host process reads ``RING_WPTR`` every 2,000 to 4,000 cycles (150 to 300 in
+   ``test-top-ring_wrap``), fails if it is ahead of
    the records whose every beat has an OKAY response, and then writes it to ``RING_RPTR``.
    At the end ``RING_WPTR`` must equal those records up to the first error response, and
    ``RING_SENT`` all OKAY records.
@@ -293,6 +298,10 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        self-test refused while enabled or in a frame, a storm, the full queue and LOST, a
        vector 0 to 3 cycles before a pop on a full queue
      - :doc:`registers`
+   * - ``test-top-small-registers``
+     - The same in the small build, where the entry after the last of ``LG`` and ``WINDOW``
+       is unmapped, so their index range is checked too
+     - :doc:`registers`
    * - ``test-top-registers_header``
      - Every register of ``sw/bmb_tcspc_regs.h`` (addresses through ``dv/tb/bmb_tb_header.c``
        and DPI-C) at the same address and stride as the testbench map, read at the header's
@@ -314,6 +323,13 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
      - A 16-record ring with no reader (threshold and overflow vectors, drop counter), then
        SLVERR on the first burst of a fresh ring (halt, RING_ERROR)
      - :doc:`result_store`
+   * - ``test-top-ring_wrap``
+     - A 64-record ring read by a fast host through five frames, so both pointers pass the
+       ring end four times, then the host stops with ``RING_RPTR`` in the middle of the
+       ring and the ring fills
+     - :doc:`result_store` (Placing records): no drop while the host keeps up, then
+       ``RING_WPTR`` equal to the last ``RING_RPTR`` plus 64 and every later record in
+       ``RING_DROP_FULL`` or ``RING_DROP_FIFO``, RING_OVERFLOW set
    * - ``test-top-abort``
      - A backward jump in the coarse phase, a forward jump beyond ``SEQ_LIMIT`` in the gap
        with the search running, a backward jump in the fine phase; markers pause for
@@ -373,6 +389,20 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
      - :doc:`interface` (Clock and reset): the read returns 400 without PSLVERR,
        ``REJ_PHASE`` 2 and ``ACCEPTED`` 0, records resume, ``SHOTS_LOST`` and
        ``DEGRADED_FRAMES`` 0
+   * - ``test-top-reset_first``
+     - Power-up from random state with ``rst_ni`` low for 2 to 32 cycles and both lanes
+       busy, then a reset of 1 to 31 cycles in mid-traffic while the second frame's
+       estimation runs. After each release a read of ``COARSE_SHOTS`` and events on both
+       lanes in the first cycle, ``STATUS`` and every counter, ``RING_WPTR`` and
+       ``IRQ_STATUS`` read zero, ``STATUS.CLEARED`` still low 1,800 cycles after the
+       release, then two frames. The power-up part runs again from the random states of
+       seeds 2 to 129 (``dv/tests/cases/reset_first_power_up_seeds.txt``), because one run
+       draws one power-up state.
+     - :doc:`interface` (Clock and reset) and :doc:`sequencer` (Power-up): AXI valid,
+       BREADY, PREADY, PSLVERR and ``irq_o`` low at every edge with ``rst_ni`` low from the
+       first, the read ends one cycle after its setup phase with 400, ``REJ_PHASE`` 2,
+       ``STATUS.CLEARED`` within 2,116 cycles, no record and no AXI request during the first
+       frame, all 128 records of frame 0 by the gap of the second, ``irq_o`` never high
    * - ``test-top-clip_fine``
      - Two events every cycle into fine bin 65 of pixel 9 through a 1,200-shot fine phase
        (the coarse phase gets the same stream, so the window is placed there)
@@ -504,7 +534,11 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
 Results
 ~~~~~~~
 
-Seed 1, every assertion on.
+Seed 1, every assertion on. The figures of ``test-top-registers``, ``test-top-ring_wrap``
+and ``test-top-reset_first`` were taken with the random-state compile flags of the
+Environment section, the others before them. With the flags every top-level target was run
+again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apart from
+``top-abort``, which fails for its known reason only.
 
 .. list-table::
    :header-rows: 1
@@ -536,9 +570,19 @@ Seed 1, every assertion on.
      - within 2 mm
    * - ``test-top-registers``
      - event to ``irq_o`` 5 cycles, IRQ_VECTOR setup phase to ``irq_o`` low 2 cycles; 56
-       PSLVERR cases and 13 writes at a limit; on a full queue a vector three or two cycles before a pop is dropped
-       with LOST set, one cycle before or in the pop's cycle it is queued
+       PSLVERR cases (59 in ``test-top-small-registers``) and 13 writes at a limit; on a full
+       queue a vector three or two cycles before a pop is dropped with LOST set, one cycle
+       before or in the pop's cycle it is queued
      -
+   * - ``test-top-registers_header``
+     - 92 header entries equal to the 92 of the testbench map; 125 reads at header
+       addresses, 118 reset values compared; ``LG`` words 1 to 3 without wait states
+     -
+   * - ``test-top-selftest``
+     - ``SELFTEST_STATUS`` 0x00003F02 in both runs, busy for 176 cycles each;
+       ``TABLE_UNCORRECTABLE`` +2 and ``TABLE_UPDATES`` +4 over the two runs, ECC counters
+       unchanged
+     - all six pass bits
    * - ``test-top-irq_clear``
      - event to a read that sees its bit 5 cycles; at the meeting and one cycle later the
        bit stays set and vector 0x80000025 is queued, one cycle earlier the bit is clear and
@@ -569,6 +613,17 @@ Seed 1, every assertion on.
      - ``COARSE_SHOTS`` 400 without PSLVERR, ``REJ_PHASE`` 2, ``ACCEPTED`` 0, 256 records
        after reset, ``SHOTS_LOST`` and ``DEGRADED_FRAMES`` 0
      - as specified
+   * - ``test-top-ring_wrap``
+     - 256 records through the 64-record ring with no drop (``RING_WPTR`` 256); the host
+       stopped at ``RING_RPTR`` 272 (slot 16), then ``RING_WPTR`` 336 and 304 of 640
+       records in ``RING_DROP_FULL``
+     - as specified
+   * - ``test-top-reset_first``
+     - the read in the first cycle after each release ends at release + 4 with 400 and no
+       PSLVERR, ``REJ_PHASE`` 2, ``STATUS.CLEARED`` seen 2,066 and 2,067 cycles after the
+       two releases, 128 records of frame 0 by the gap of the second frame, 31 edges with
+       ``rst_ni`` low checked; the 128 power-up runs pass
+     - as specified
    * - ``test-top-smoke``
      - 384 records, every one equal to the reference model; one lost marker gives
        ``SHOTS_LOST`` 1 and ``DEGRADED_FRAMES`` 1
@@ -597,7 +652,7 @@ Seed 1, every assertion on.
      - 518 reads in the first cycle after a reset (every LG word of 128 pixels and the six
        ``ERRLOG`` registers), all EMPTY, NO-SNAPSHOT or an empty log; in three pairs B was
        updated 420 to 610 cycles after its word-0 read and its words 1 to 3 still gave the
-       old entry; words 1 to 3 waited up to three cycles (known failure)
+       old entry; reads of words 1 to 3 with wait states 0 of 1,962 LG reads
      - words 1 to 3 without a wait state (R5)
    * - ``test-top-selftest_table``
      - ``SELFTEST_STATUS`` 0x0000_3F02, ``TABLE_UNCORRECTABLE`` +1, ``ECC_CORRECTED`` and
@@ -657,17 +712,28 @@ Run time
 ~~~~~~~~
 
 The whole top-level set (every target above) was run with ``make test TEST_JOBS=2 NPROC=2``
-from an empty build folder, pinned to two cores of the development machine, which other
-jobs were sharing at the time. It took 10 min 37 s of wall time and 836 s of CPU time (with
-four frames in ``test-top-model``, now three), so on two free cores it needs about 7 min. That is above the 6 min we aim at, and most of it
-cannot be cut without dropping a check. The compile of the default build takes about 150 s
-of CPU time, and the small and wide builds, compiled without C++ optimization, about 55 s
-each. ``test-top-throughput`` simulates 5.3 million cycles at two events a cycle (100 to 110
-s alone), because every named stream needs its own full 400-shot coarse phase. The other
-tests take 30 s or less each, ``test-top-clip_fine`` (1.46 million cycles) about 25 s. The integrity and recovery tests
-(``test-top-inject_single`` to ``test-top-watchdogs`` in the plan) took from 19 s to 150 s
-each, about 24 min of CPU time together, most of it the eight ``test-top-inject_address``
-runs of 24 frames each.
+from an empty build folder, pinned to two cores of the development machine, which other jobs
+were sharing at the time. It took 10 min 37 s of wall time and 836 s of CPU time (with four
+frames in ``test-top-model``, now three), so on two free cores it needs about 7 min. That is
+above the 6 min we aim at, and most of it cannot be cut without dropping a check. The
+compile of the default build takes about 150 s of CPU time, and the small and wide builds,
+compiled without C++ optimization, about 55 s each. ``test-top-throughput`` simulates 5.3
+million cycles at two events a cycle (100 to 110 s alone), because every named stream needs
+its own full 400-shot coarse phase. The other tests take 30 s or less each,
+``test-top-clip_fine`` (1.46 million cycles) about 25 s.
+
+That run predates the random-state compile flags. With them, ``make build-top-0 NPROC=2``
+took 225 s of wall time and 267 s of CPU time on two shared cores.
+
+``test-top-reset_first`` and ``test-top-ring_wrap`` were added after that run and are not in
+its figures. Alone, on one core of the shared machine, ``make test-top-reset_first`` took
+69 s (11 s for the full run and the rest for the 128 power-up runs) and
+``make test-top-ring_wrap`` 30 s.
+
+The integrity and recovery tests (``test-top-inject_single`` to ``test-top-watchdogs`` in the
+plan) were added after that run too. Two at a time on the shared machine they took from 19 s
+to 150 s each, about 24 min of CPU time together, most of it the eight
+``test-top-inject_address`` runs of 24 frames each.
 
 Cover points
 ------------
@@ -727,24 +793,12 @@ The ``COVER`` lines count what each run reached. Counts below are from the runs 
 Known failures
 --------------
 
-The tests below fail against the current design. They stay in ``make test`` and are listed
-in ``TB_TOP_KNOWN_FAIL`` in ``dv/tb/Makefile.inc`` with their reasons. Each still runs,
-prints its figures and its failure with the reason, and does not fail the run. A listed test
-that passes prints a note that it should be taken off the list. Each case names the section
-that decides it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 50 25
-
-   * - Tests
-     - Stimulus, expected, seen
-     - Decided by
-   * - ``top-snapshot``
-     - Reads of ``LG`` words 1 to 3. Expected no wait state. Seen up to three, on 1,182 of
-       the 1,186 reads of the run. Every word read has the expected value. :doc:`registers`
-       (Bus behaviour) now allows a few cycles, so one of the two documents must change.
-     - :doc:`interface`, Last-good table
+A test that fails against the current design stays in ``make test`` and is listed in
+``TB_TOP_KNOWN_FAIL`` in ``dv/tb/Makefile.inc`` with its reason and, in a table here, with
+its stimulus, the expected and the seen result and the section that decides it. Such a test
+still runs and prints its figures and its failure, but does not fail the run. A listed test
+that passes prints a note that it should be taken off the list. No test is listed at
+present.
 
 Not covered
 -----------
@@ -771,3 +825,176 @@ written only by the self-test, because the sweep would mark every frame before i
 exist. The word-0
 read meets a sweep only as often as the test aims one at it, and the record path is never
 marked in the update queue on purpose.
+
+Mutation testing
+----------------
+
+The mutants are deliberate test bugs. Each row of ``dv/mutants/mutants.tsv`` changes one
+line of the RTL (a flipped constant, a dropped reset, ``&&`` for ``||`` and so on) and names
+the test that exercises that line. ``make mutants`` applies every row to its own copy of
+``rtl/`` under ``build/mutants/<id>/`` and never touches the product RTL. Rows are drawn by
+``dv/mutants/draw_mutants.py`` from a committed random source and are only appended. A row
+leaves the table only when it no longer builds or its line is gone.
+
+For every row the runner elaborates the copy in slang, compiles it once through the
+``build-<name>`` target of the row's test and then runs that one test. A row may name
+several tests, separated by spaces, when it needs all of them to be caught. No row does so
+today. Before the rows, every test named in the table runs once on an unmutated copy, all
+of them sharing one build folder, so a test that already fails cannot make its rows look
+killed. A mutation run passes ``MUTANT=1``, which compiles the top-level simulator without
+C++ optimization, and empties ``TB_TOP_KNOWN_FAIL``, so no known failure hides a kill. The
+unit testbenches keep their optimization. Compiled without it, the accumulator's three
+builds took 152 s instead of 250 s on one core, but one run of its testbench then took
+126 s, and ``test-accum`` makes four runs.
+
+``MUTANT_JOBS`` rows (default ``NPROC``) run side by side with ``NPROC / MUTANT_JOBS`` cores
+each, and ``MUTANT_IDS`` picks rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Verdict
+     - Meaning
+   * - killed
+     - the test failed: a check, an assertion or the cycle watchdog
+   * - survived
+     - the test passed with the mutant in place
+   * - build-error
+     - slang or the ``build-<name>`` target failed; not a kill
+   * - timeout
+     - a step ran past ``MUTANT_TIMEOUT`` seconds of wall clock (900 by default); not a
+       kill
+   * - stale
+     - the row's old text is no longer in its file
+   * - baseline
+     - the test fails on the unmutated RTL, so the row proves nothing
+
+A survivor is waived only with a reason in the table's waiver column, which for an
+equivalent mutant names its proof where there is one. ``make mutant-proofs`` reruns the
+proofs, one eqy (or SymbiYosys) configuration per row in ``dv/mutants/proofs/``, and fails
+unless every one is reported equivalent. A survivor that still needs a test or a proof is
+listed with its reason in ``dv/mutants/known_survivors.tsv`` and in the README's known
+issues. The last line of the run counts the rows that were killed, waived, known survivors
+and other, and the run fails when any other row is left.
+
+Targets
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Rows
+   * - ``test-accum``
+     - M0001 to M0005, M0016 to M0018
+   * - ``test-fine``
+     - M0006 to M0008, M0019 to M0022
+   * - ``test-top-smoke``
+     - M0010 to M0014, M0023, M0028, M0030
+   * - ``test-top-ring``
+     - M0009
+   * - ``test-top-registers``
+     - M0024, M0025, M0027
+   * - ``test-top-reset_first``
+     - M0015, M0029
+   * - ``test-top-ring_wrap``
+     - M0026
+
+M0015 removes the reset of the sequencer's scan tracker. It shows only when the power-up
+state leaves the tracker running with no scan seen and the scan engine idle, which the
+random state rarely produces, because the engine's busy flag is itself random and usually
+set. Of the 128 extra power-up seeds of ``test-top-reset_first`` (2 to 129), seed 77 gives
+that state, and the tracker then blocks the power-up clear of one half. With the reset in
+place every seed passes.
+
+Rows run on this version
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every row whose target changed with the per-row targets was run with
+``dv/mutants/run_mutants.py --ids ...`` (the script behind ``make mutants``), together with
+M0003, M0006 and M0016, 18 rows in all. 15 were killed: M0003, M0006, M0009, M0011 to M0016
+and M0023 to M0028. M0010 and M0030 survived and are waived. M0029 survived and is a known
+survivor (reason in ``dv/mutants/known_survivors.tsv``). The unit rows M0001, M0002, M0004,
+M0005, M0007, M0008 and M0017 to M0022 kept their targets and were not run again. With their
+verdicts from the last full run (M0008 waived, the others killed, M0001 by the maintenance
+handshake assertion added after it), 26 of the 30 rows are killed (13 of 15 control, 13 of
+15 data), three are waived and one is a known survivor. ``make mutant-proofs`` proved M0030.
+As a check that the proof can fail, the same configuration was run on a change of the
+table's read data for pixels inside the build, and eqy reported it not equivalent.
+
+Run time
+~~~~~~~~
+
+A full ``make mutants`` was not run on this version. Three rows were timed with the
+previous runner and with this one, each time on two cores of the development machine while
+other jobs shared it, without the baseline step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Row
+     - Target
+     - Previous runner (one row at a time on two cores)
+     - This runner (two rows side by side, one core each)
+   * - M0016
+     - ``test-accum``
+     - 131 s
+     - 250 s build, 16 s test
+   * - M0012
+     - smoke, ring, corners, ecc, turnaround, registers before; ``test-top-smoke`` now
+     - 141 s
+     - 83 s build, 0 s test
+   * - M0024
+     - as M0012 before; ``test-top-registers`` now
+     - 215 s
+     - 79 s build, 1 s test
+
+The previous runner took 487 s for the three rows, using both cores throughout (974
+core-seconds). This one took 266 s of wall time and 429 core-seconds. A top-level row now
+costs one compile of 77 to 96 s on one core without C++ optimization and one test, which
+runs four to nine times slower than with optimization: ``test-top-smoke`` 78 to 88 s,
+``test-top-registers`` 1 to 11 s, ``test-top-ring`` 96 s, ``test-top-ring_wrap`` 149 s and
+``test-top-reset_first`` up to 213 s with all 128 power-up runs. Kills often come in the
+first second, through an assertion. A unit row costs 250 s of compile plus its test for the
+accumulator and 52 s plus its test for the fine estimator.
+
+The 15 top-level rows, all timed on this version, took 2,316 core-seconds. Taking 266 s for
+every accumulator row and 60 to 300 s for every fine row (only M0006 was timed, at 56 s),
+the 30 rows need about 4,900 to 6,500 core-seconds. On eight cores with ``MUTANT_JOBS`` 8
+that is an estimate of 10 to 14 min for the rows, plus the baseline step, against the 25 min
+that the mutants took in ``.ci/run`` with the previous runner. This is an estimate from a
+loaded machine, not a measurement of ``make mutants``. The baseline step of one run of 11
+rows took 826 s on two cores, most of it the accumulator's testbench, which that run still
+compiled without optimization.
+
+Continuous integration
+----------------------
+
+``.ci/run`` runs four stages in turn, each a make target, and prints the wall time of each
+(``.ci/run: stage lint passed in <seconds> s``) and a summary of all four at the end. A
+failing stage does not stop the later ones, and the run fails if any stage failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Stage
+     - Contents
+   * - ``make lint``
+     - Verilator ``-Wall`` with the waivers of ``dv/lint/verilator.vlt``, the reset-use
+       pass and slang ``-Wextra``, each on the three builds
+   * - ``make test``
+     - every unit and top-level test, ``TEST_JOBS`` at a time
+   * - ``make elab``
+     - Yosys elaboration of the default build
+   * - ``make mutants``
+     - every row of the mutation table
+
+The ``-Wall`` pass waives SYNCASYNCNET, because every assertion's ``disable iff (!rst_ni)``
+reads the reset synchronously. The reset-use pass (``lint-reset-<build>``) defines
+``SYNTHESIS``, which removes the assertions from every module, does not read the waiver file
+and fails on any SYNCASYNCNET warning, so a synchronous use of ``rst_ni`` or of the internal
+reset in logic still fails lint. It needs no change to the RTL.

@@ -224,8 +224,6 @@ module bmb_regs
   logic                                            lg_read_q;
   logic                                            lg_asked_q;
   logic                                            lg_done_q;
-  logic       [     PixelBits-1:0]                 lg_pixel_q;
-  logic       [               1:0]                 lg_word_q;
 
   // Setup-phase decode
   addr_t                                           addr;
@@ -429,12 +427,10 @@ module bmb_regs
       lg_read_q    <= 1'b0;
       lg_asked_q   <= 1'b0;
       lg_done_q    <= 1'b0;
-      lg_pixel_q   <= '0;
-      lg_word_q    <= '0;
     end else begin
       if (decode) begin
         decoded_q <= 1'b1;
-        prdata_q <= read_value;
+        prdata_q <= (lg_read && host_lg_answer) ? lg_rsp_i.data : read_value;
         error_q <= !mapped || (pwrite_i && ((target == WrNone) || !value_ok || (pstrb_i != '1)));
         idle_check_q <= pwrite_i && idle_only;
         target_q <= (pwrite_i && mapped) ? target : WrNone;
@@ -446,10 +442,8 @@ module bmb_regs
         ctx_read_q <= ctx_read;
         ctx_word_q <= index[0];
         lg_read_q <= !pwrite_i && lg_read;
-        lg_asked_q <= 1'b0;
-        lg_done_q <= 1'b0;
-        lg_pixel_q <= lg_pixel;
-        lg_word_q <= paddr_i[3:2];
+        lg_asked_q <= host_lg_taken;
+        lg_done_q <= lg_read && host_lg_answer;
       end else if (done) begin
         decoded_q    <= 1'b0;
         error_q      <= 1'b0;
@@ -471,17 +465,17 @@ module bmb_regs
         if (host_lg_taken) begin
           lg_asked_q <= 1'b1;
         end
-        if (host_lg_answer) begin
-          prdata_q  <= lg_rsp_i.data;
-          lg_done_q <= 1'b1;
-        end
       end
     end
   end
 
-  assign pready_o = decoded_q && !(slow_read_q && !slow_wait_q) && !(lg_read_q && !lg_done_q);
+  // A snapshot word is answered in the setup phase, where its request is taken, and is
+  // registered like any read. A word-0 answer comes later and ends the transfer in its own
+  // cycle, so it goes to PRDATA without a flop.
+  assign pready_o = decoded_q && !(slow_read_q && !slow_wait_q)
+      && !(lg_read_q && !lg_done_q && !host_lg_answer);
   assign pslverr_o = error_q || (idle_check_q && !idle);
-  assign prdata_o = prdata_q;
+  assign prdata_o = (lg_read_q && !lg_done_q && host_lg_answer) ? lg_rsp_i.data : prdata_q;
 
   assign win_pixel_o = paddr_i[TableSelectLow-1:3];
   assign loss_rd_pixel_o = paddr_i[PixelBits+1:2];
@@ -497,13 +491,14 @@ module bmb_regs
   end
 
   // Table port, shared with the self-test
-  assign apb_lg_valid = access && decoded_q && lg_read_q && !lg_asked_q;
+  assign apb_lg_valid = (decode && !pwrite_i && lg_read)
+      || (access && decoded_q && lg_read_q && !lg_asked_q);
 
   always_comb begin
     apb_lg_req       = '0;
     apb_lg_req.op    = LgRead;
-    apb_lg_req.pixel = lg_pixel_q;
-    apb_lg_req.word  = lg_word_q;
+    apb_lg_req.pixel = lg_pixel;
+    apb_lg_req.word  = paddr_i[3:2];
   end
 
   bmb_regs_port #(

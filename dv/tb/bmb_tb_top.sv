@@ -114,6 +114,8 @@ module bmb_tb_top;
   localparam int unsigned DirectedTime = 100;
   bit host_running;
   bit host_consumes = 1'b1;
+  bit host_paused;
+  int unsigned host_poll_cycles = 2000;
   int unsigned plan_marker[$];
   stream_e plan_streams[$];
   int unsigned plan_strides[$];
@@ -251,6 +253,8 @@ module bmb_tb_top;
   `include "bmb_top_directed.svh"
   `include "bmb_top_registers_header.svh"
   `include "bmb_top_table.svh"
+  `include "bmb_top_reset_first.svh"
+  `include "bmb_top_ring_wrap.svh"
   `include "bmb_top_integrity.svh"
   `include "bmb_top_recovery.svh"
 

@@ -432,6 +432,36 @@
       fail($sformatf("pixel %0d of frame %0d: context cause is not ECC", DoublePixel, double_frame));
     check_ecc_record(double_frame, DoublePixel);
     check_record_count();
+    check_error_log(double_frame, DoublePixel, 5);
+  endtask
+
+  // The log keeps the double-bit error, which replaced the corrected one, and its snapshot
+  // shows it (Registers and interrupts, Error log)
+  task automatic check_error_log(int unsigned frame, int unsigned pixel, int unsigned word);
+    int unsigned group_bits = word_bits(Cfg) - BankBits;
+    int unsigned bank = (word & 7) ^ int'(bank_hash(PixelBits'(pixel), 3'(word >> BankBits)));
+    int unsigned row = (pixel << group_bits) | (word >> BankBits);
+    bit [31:0] kind;
+    bit [31:0] data;
+    reg_read("ERRLOG_KIND", kind);
+    $display("FIGURE error log kind 0x%08h", kind);
+    if (kind != 32'(EccDouble)) fail($sformatf("ERRLOG_KIND 0x%08h, double-bit error of slice 0 in half 0 expected", kind));
+    reg_read("ERRLOG_BANK", data);
+    if (data != bank) fail($sformatf("ERRLOG_BANK %0d, expected %0d", data, bank));
+    reg_read("ERRLOG_ROW", data);
+    if (data != row) fail($sformatf("ERRLOG_ROW %0d, expected %0d", data, row));
+    reg_read("ERRLOG_PIXEL", data);
+    if (data != pixel) fail($sformatf("ERRLOG_PIXEL %0d, expected %0d", data, pixel));
+    reg_read("ERRLOG_FRAME", data);
+    if (data != frame) fail($sformatf("ERRLOG_FRAME %0d, expected %0d", data, frame));
+    reg_read("ERRLOG_SYNDROME", data);
+    if (data == 0 || data[31]) fail($sformatf("ERRLOG_SYNDROME 0x%08h for a double-bit error", data));
+    reg_write("ERRLOG_KIND", 0);
+    reg_read("ERRLOG_PIXEL", data);
+    if (data != regs.reg_reset["ERRLOG_PIXEL"])
+      fail($sformatf("ERRLOG_PIXEL 0x%08h after the log was cleared, NO-SNAPSHOT expected", data));
+    reg_read("ERRLOG_KIND", kind);
+    if (kind != 0) fail($sformatf("ERRLOG_KIND 0x%08h after the log was cleared", kind));
   endtask
 
   task automatic check_ecc_record(int frame, int pixel);
@@ -850,6 +880,34 @@
   int unsigned slverr_cases;
   int unsigned accepted_cases;
 
+  task automatic expect_accepted(string name, bit [31:0] value);
+    bit [31:0] data;
+    bit slverr;
+    apb.transfer(1'b1, reg_addr(name, 0), value, 4'hF, data, slverr);
+    if (slverr) fail($sformatf("PSLVERR on %s = %0d, which is in range", name, value));
+    else sb.shadow_update(name, value, 0);
+    expect_unchanged(name, value);
+  endtask
+
+  // Each shot count on both sides of its limits (at least 1, the frame below 65,536 shots),
+  // with the other two at their reset values
+  task automatic check_shot_limits();
+    string names[3] = '{"COARSE_SHOTS", "GAP_SHOTS", "FINE_SHOTS"};
+    int unsigned reset_values[3] = '{400, 20, 1200};
+    int unsigned others;
+    for (int index = 0; index < 3; index++) begin
+      others = reset_values[0] + reset_values[1] + reset_values[2] - reset_values[index];
+      expect_slverr($sformatf("%s making the frame 65,536 shots", names[index]), 1'b1,
+                    reg_addr(names[index], 0), 65536 - others);
+      expect_unchanged(names[index], reset_values[index]);
+      expect_accepted(names[index], 65535 - others);
+      expect_slverr($sformatf("%s 0", names[index]), 1'b1, reg_addr(names[index], 0), 0);
+      expect_unchanged(names[index], 65535 - others);
+      expect_accepted(names[index], 1);
+      expect_accepted(names[index], reset_values[index]);
+    end
+  endtask
+
   task automatic check_slverr();
     bit [ApbAddrBits-1:0] holes[$] = '{16'h034, 16'h054, 16'h0B0, 16'h154, 16'h1F4, 16'h208,
                                        16'h220, 16'h0FFC, 16'h2C00, 16'h3400, 16'h3800,
@@ -893,6 +951,16 @@
     expect_unchanged("SEQ_LIMIT", 64);
     expect_slverr("MAX_AGE with PSTRB 4'h3", 1'b1, reg_addr("MAX_AGE", 2), 77, 4'h3);
     expect_unchanged("MAX_AGE", 16383, 2);
+    expect_slverr("COARSE_SHOTS 0", 1'b1, reg_addr("COARSE_SHOTS", 0), 0);
+    expect_slverr("FINE_SHOTS making the frame 65,536 shots", 1'b1, reg_addr("FINE_SHOTS", 0), 65536 - 420);
+    expect_unchanged("FINE_SHOTS", 1200);
+    check_shot_limits();
+    expect_slverr("WINDOW_TICKS 16385", 1'b1, reg_addr("WINDOW_TICKS", 0), 16385);
+    expect_slverr("FINE_SPAN 0", 1'b1, reg_addr("FINE_SPAN", 0), 0);
+    expect_slverr("FINE_SPAN 9", 1'b1, reg_addr("FINE_SPAN", 0), 9);
+    expect_unchanged("FINE_SPAN", 4);
+    expect_slverr("RING_SIZE 3", 1'b1, reg_addr("RING_SIZE", 0), 3);
+    expect_slverr("RING_SIZE 21", 1'b1, reg_addr("RING_SIZE", 0), 21);
     expect_slverr("RING_BASE not aligned to the ring", 1'b1, reg_addr("RING_BASE", 0), 32'h0000_0080);
     reg_write("RING_CTRL", RingCtrlEnable);
     expect_slverr("RING_BASE while the ring runs", 1'b1, reg_addr("RING_BASE", 0), 32'h0001_0000);
@@ -1066,7 +1134,8 @@
     bit [31:0] baseline[string];
     longint unsigned duration;
     string counters[$] = '{"ECC_CORRECTED", "ECC_UNCORRECTABLE", "TABLE_CORRECTED",
-                           "TABLE_UNCORRECTABLE"};
+                           "TABLE_UNCORRECTABLE", "TABLE_UPDATES"};
+
     apb.timeout_cycles = LgReadWaitMax + 16;
     reset_block();
     wait_cleared();
@@ -1097,11 +1166,15 @@
     // corrupt table entry is counted once per run
     foreach (counters[index]) begin
       int unsigned added;
+      // One corrupt entry read and two table writes per run
+      int unsigned expected = (counters[index] == "TABLE_UNCORRECTABLE") ? 2 :
+                              (counters[index] == "TABLE_UPDATES") ? 4 : 0;
       reg_read(counters[index], data);
       added = data - baseline[counters[index]];
       $display("FIGURE self-test twice: %s grew by %0d", counters[index], added);
-      if (counters[index] == "TABLE_UNCORRECTABLE" ? added != 2 : added != 0)
-        fail($sformatf("%s grew by %0d over two self-tests", counters[index], added));
+      if (added != expected)
+        fail($sformatf("%s grew by %0d over two self-tests, expected %0d", counters[index], added,
+                       expected));
     end
     reg_read("ERRLOG_KIND", data);
     if (data != 0) fail($sformatf("ERRLOG_KIND 0x%08h after the self-test, empty expected", data));
@@ -1307,6 +1380,8 @@
       "age_long": test_age_long();
       "snapshot": test_snapshot();
       "selftest_table": test_selftest_table();
+      "reset_first": test_reset_first();
+      "ring_wrap": test_ring_wrap();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
