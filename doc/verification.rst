@@ -199,8 +199,13 @@ Records
    Every record on the res channel must come in pixel order within its frame, carry the
    frame's timestamp, and equal ``ref_fine`` on the pixel's fine words, the context of its
    frame, the shadow calibration and the frame's degraded flag from the tracker. A record
-   with no fine histogram or no context behind it fails. Records with cause deadline,
-   sequence or watchdog are counted and not modelled. Every record that reaches memory must
+   with no fine histogram or no context behind it fails. Records with cause deadline are
+   counted and not modelled. A record with cause sequence must belong to an aborted frame and
+   come after every record of the frames before it, and one with cause watchdog to a frame
+   that ended. Both must equal the model's record of the frame's number, timestamp and
+   degraded flag with no returns, and a context entry given up by the watchdog must equal the
+   model's empty entry. A frame's timestamp must be the prescaled count of cycles since reset
+   at its first marker, within eight cycles. Every record that reaches memory must
    have a valid check code, sit in the next ring slot, not repeat a pixel of its frame, and
    equal the next record the estimator produced, apart from records that the result store
    dropped. The drops must equal ``RING_DROP_FULL`` plus ``RING_DROP_FIFO``.
@@ -444,6 +449,87 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
      - PSLVERR on the three refused starts and on the enable, ``SELFTEST_STATUS`` DONE with
        every pass bit, the SELF_TEST event and vector, entries 0 and 1 EMPTY and every other
        entry as the model holds it (:doc:`interface`, Self-test)
+   * - ``test-top-inject_single``
+     - Frames of 64, 16 and 24 shots. One bit flipped through the macro model in each of the
+       39 positions of each of the three columns, one flip per pixel, in the coarse half of
+       one frame and the fine half of the next. A flipped word is one that no event has hit
+       since its last scan or, in the coarse half, none for 3,000 cycles, so the increment
+       pipeline and the scan both meet faults. The error log is cleared before each frame and
+       read before the next.
+     - every flip in a data or check bit counted once in ``ECC_CORRECTED``, none in the bits
+       above them, no pixel flagged, every record exact against the model, the log holding
+       one of the open faults with a syndrome of its class, one ECC_CORRECTED vector
+   * - ``test-top-inject_double``
+     - Every pair of the 31 used bit positions of each column (1,395 double-bit errors), 100
+       pixels a frame, the coarse and the fine half in turn
+     - ``ECC_UNCORRECTABLE`` one per fault, the faulted pixel's record cause ECC with no
+       returns, every other record cause 0 and exact, the log and one
+       ECC_UNCORRECTABLE vector per frame
+   * - ``test-top-inject_address_0`` to ``_7``
+     - Each of the 11 row-address bits stuck at 0 and at 1 on one bank (bank n in test n),
+       one per frame, the column turning with the bit. The bit is stuck for four coarse
+       shots, in which ambient light writes every group of every pixel, and the half bit
+       stuck at 0 for four fine shots. On release every hidden row gets the contents of its
+       alias, as a macro with the fault would still show them. Targets on every pixel.
+     - at least one event behind the stuck bit and one address error per window, the log
+       with kind address, the bank and the column of the fault and a syndrome of an address
+       column, the logged pixel's record cause ECC, one vector, no corrected event, every
+       pixel that is not flagged exact
+   * - ``test-top-ecc_mid_search``
+     - A double-bit error in the word with the most counts of the pixel three ahead of the
+       scan, early, in the middle and late in the peak search, in three frames
+     - the pixel's context cause ECC with no window, its record cause ECC, the log with the
+       fault's bank, row, column, half, pixel and frame, one vector, every other record exact
+   * - ``test-top-resets``
+     - Reset alone while markers and both lanes keep running: in the coarse phase, in the gap
+       with the search running, in the fine phase, in the coarse phase with the previous
+       frame's estimation running (the reset cuts the access phase of a ``SEQ_LIMIT`` write)
+       and in a tail estimation after a disable. A read, a write or a ``LOSS`` read has its
+       setup phase in the first cycle after reset, then two frames with every checker.
+     - :doc:`interface` (Clock and reset, Reset): the access completes without PSLVERR, the
+       cut write takes effect once, the ingress counters equal the testbench's, counters,
+       status, error log, self-test and ring error read their reset values, ``irq_o`` low,
+       records resume and are exact
+   * - ``test-top-abort_phases``
+     - A backward jump of 7 and a forward jump of ``SEQ_LIMIT`` + 1 in the coarse phase, in
+       the gap with the search running and in the fine phase; markers wait for
+       ``STATUS.IDLE`` after each abort
+     - :doc:`interface` (Aborted frames and watchdogs): one record with cause sequence per
+       pixel of each aborted frame, in pixel order, after the records of the estimation under
+       way, with the frame's number, timestamp and degraded flag; both invariants across
+       every abort, the next frame at the first marker, ``FRAMES`` and one FRAME_ABORT vector
+       per abort
+   * - ``test-top-disable_phases``
+     - ``CTRL.ENABLE`` cleared in the coarse phase, the gap and the fine phase, markers
+       stopped after the end marker; new ``FINE_K``, ``PEAK_K``, ``WALK`` and ``OFFSET``,
+       the self-test, then two frames
+     - :doc:`sequencer` (Disable and tail): every pixel of the last frame has one record with
+       cause 0 within the tail deadline, idle with both halves holding zero data; the
+       self-test ends with DONE and every pass bit, its vector, the three words zero and the
+       two table entries EMPTY; records with the new calibration exact
+   * - ``test-top-single_bank``
+     - The one-bank stream through the 64-shot coarse phase of frame 2 while frame 1 is
+       estimated
+     - drops, every one counted (accepted events equal counts plus ``LOSS``), no record with
+       cause deadline, ``DEADLINE_MISSES`` 0
+   * - ``test-top-ring_errors``
+     - SLVERR, DECERR and a withheld response with ``WATCHDOG`` at 3,000 cycles, each on the
+       next burst after a gap start. The ring is re-armed a frame later, the third time with
+       the withheld burst and the bursts behind it still unanswered, and the withheld
+       response is released right after the re-arm
+     - :doc:`result_store` (Responses and errors, Response watchdog, Disabling and enabling):
+       ``RING_HALTED``, ``RING_ERR_ADDR`` and ``RING_ERR_CAUSE`` of the burst, the timeout
+       halt seen within 48 cycles after the last W beat plus ``WATCHDOG``, one RING_ERROR
+       vector, a whole frame's records in ``RING_DROP_FULL``, the error registers cleared by
+       the re-arm, the forgotten bursts' responses in neither ``RING_WPTR`` nor
+       ``RING_SENT``, the next frames' records in the ring
+   * - ``test-top-watchdogs``
+     - ``WATCHDOG`` of 200 cycles for three frames, 12 cycles through one peak search, then
+       0, with AW and W always ready and B within 8 cycles
+     - :doc:`interface` (Aborted frames and watchdogs): one record per pixel, causes 0 and 4
+       only, some of them 4, given-up contexts and records as :doc:`peak` and :doc:`fine`
+       give them, ``WATCHDOGS`` at least the given-up contexts and records (it also counts
+       expiries an engine ignores), one WATCHDOG vector, every record exact again with 0
 
 Results
 ~~~~~~~
@@ -573,6 +659,54 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        ``ECC_UNCORRECTABLE`` unchanged, ``EVENT_STATUS`` 0xC000, entries 0 and 1 EMPTY and
        the other 126 unchanged, GO refused while enabled and during a frame
      - :doc:`interface`, Self-test
+   * - ``test-top-inject_single``
+     - 234 flips (3 columns of 39 bits, coarse and fine half), 186 in data or check bits:
+       ``ECC_CORRECTED`` 186, ``ECC_UNCORRECTABLE`` 0, no pixel flagged, 512 records exact
+     - every single-bit error corrected
+   * - ``test-top-inject_double``
+     - 1,395 double-bit errors in 14 frames: ``ECC_UNCORRECTABLE`` 1,395, ``ECC_CORRECTED`` 0,
+       1,395 pixels flagged, each with a record of cause ECC, every other record exact
+     - every double-bit error flagged
+   * - ``test-top-inject_address_0`` to ``_7``
+     - 22 stuck row bits per bank, 176 in all: an address error in every window, the log
+       with the bank and the column of the fault in every window, 876 to 1,142 events behind
+       the stuck bits per bank, 22,969 to 23,109 uncorrectable events and 4,015 to 4,057
+       flagged pixel halves per bank, no corrected event, every unflagged pixel exact
+     - every stuck address bit flagged
+   * - ``test-top-ecc_mid_search``
+     - three double-bit errors three pixels ahead of the scan at pixels 10, 50 and 90, each
+       pixel's context and record cause ECC with no window, the log exact
+     - as specified
+   * - ``test-top-resets``
+     - five resets in mid-traffic, each access in the first cycle after reset without
+       PSLVERR, the cut ``SEQ_LIMIT`` write read back as 77, 384 exact records after the last
+       reset, six frame timestamps within eight cycles of the prescaled count
+     - as specified
+   * - ``test-top-abort_phases``
+     - six aborts, 768 records with cause sequence (128 per aborted frame), 1,152 other
+       records exact, 14,470 events of cleared halves, ``FRAMES`` 15
+     - one record per pixel of each aborted frame
+   * - ``test-top-disable_phases``
+     - the tail's last record 17,986, 16,613 and 16,338 cycles after the end marker for a
+       disable in the coarse phase, the gap and the fine phase; ``SELFTEST_STATUS`` 0x3F02
+       each time; 1,408 records exact
+     - within the tail deadline of 90,000 cycles
+   * - ``test-top-single_bank``
+     - 109,030 of 144,000 coarse events dropped, all counted, no record with cause deadline,
+       ``DEADLINE_MISSES`` 0
+     - previous frame on time, invariant exact
+   * - ``test-top-ring_errors``
+     - SLVERR and DECERR: 128 records dropped while halted, the next frame's 128 records in
+       the ring after the re-arm; timeout: halt seen by a read set up eight cycles after the
+       last W beat plus ``WATCHDOG`` (reads every eight cycles), 4 records of forgotten bursts
+       counted nowhere
+     - as specified
+   * - ``test-top-watchdogs``
+     - 384 records in the three frames with the watchdog set, 355 with cause 0 and 29 with
+       cause 4 (28 given up by the estimator, 1 by the search at 12 cycles), ``WATCHDOGS``
+       29, longest time from a pixel's last scan word to its record 685 cycles and to its
+       context 21 cycles
+     - one record per pixel, causes 0 and 4
 
 Run time
 ~~~~~~~~
@@ -595,6 +729,11 @@ took 225 s of wall time and 267 s of CPU time on two shared cores.
 its figures. Alone, on one core of the shared machine, ``make test-top-reset_first`` took
 69 s (11 s for the full run and the rest for the 128 power-up runs) and
 ``make test-top-ring_wrap`` 30 s.
+
+The integrity and recovery tests (``test-top-inject_single`` to ``test-top-watchdogs`` in the
+plan) were added after that run too. Two at a time on the shared machine they took from 19 s
+to 150 s each, about 24 min of CPU time together, most of it the eight
+``test-top-inject_address`` runs of 24 frames each.
 
 Cover points
 ------------
@@ -664,13 +803,12 @@ present.
 Not covered
 -----------
 
-These parts of the plan are not in the top-level tests yet: the ECC injection campaign
-(one fault of each kind per pixel and frame), stuck address bits, the ``INJECT`` registers
-and the maintenance port, lost markers across a frame boundary and the
-re-grid rule (modelled by the tracker, not driven), the watchdog, ring re-enable with
-bursts outstanding, a stale mark on an aborted frame waiting in the abort queue, the ``LG_INJECT`` registers, and the 10,000-pixel accuracy run, which
-belongs to the fine estimator's testbench. The frame timestamp is checked against the
-prescaler only in the table tests, which keep their own timestamp. The testbench does not judge the exact cycle at
+These parts of the plan are not in the top-level tests yet: the ``INJECT`` registers and
+maintenance writes, lost markers across a frame boundary and the re-grid rule (modelled by
+the tracker, not driven), a stale mark on an aborted frame waiting in the abort queue, the
+``LG_INJECT`` registers, and the 10,000-pixel accuracy run, which belongs to the fine
+estimator's testbench. The ECC campaign judges the error log by its first event only,
+because a frame holds one fault per pixel. The testbench does not judge the exact cycle at
 which the marker timeout ends the phase, only that events are rejected from 16 cycles after
 it on.
 
