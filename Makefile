@@ -70,3 +70,33 @@ clean:
 .PHONY: synth
 synth:
 	syn/synth.sh $(RTL) $(BUILD)/synth
+
+# Layout of each unit through the OpenROAD flow, from synthesis to detailed routing, with
+# timing at the slow and the fast corner. UNIT picks one unit, otherwise every unit in
+# PNR_UNITS runs in turn. Reports go to $(BUILD)/pnr/<unit>/pnr_report.txt.
+PNR_UNITS ?= bmb_regs bmb_peak bmb_fine bmb_seq bmb_result bmb_ingress bmb_accum
+UNIT      ?=
+NUM_CORES ?= 2
+
+.PHONY: pnr
+pnr:
+	@failed=""; \
+	for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	  NUM_CORES=$(NUM_CORES) syn/pnr.sh $(RTL) $(BUILD)/pnr/$$unit $$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: FAILED:$$failed"; exit 1; fi; \
+	echo "pnr: every unit clean"
+
+# Gate-level reset check of each laid-out unit: the routed netlist from make pnr in Icarus,
+# from an all-X state through reset, with the platform's cell models
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
+
+.PHONY: gate-reset
+gate-reset:
+	@failed=""; \
+	for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	  $(PYTHON) syn/gate_reset.py --unit $$unit --out $(BUILD)/gate_reset/$$unit \
+	    --netlist $(BUILD)/pnr/$$unit/flow/results/asap7/$$unit/base/6_final.v \
+	    --cells $(or $(GATE_CELLS),no-cell-models) || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "gate-reset: FAILED:$$failed"; exit 1; fi

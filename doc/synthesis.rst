@@ -79,7 +79,9 @@ Constraints
 -----------
 
 All times below are for the one clock ``clk_i`` with a period of 2222 ps (450 MHz). The
-clock is ideal.
+clock is ideal. The port delays go on every input except ``clk_i`` and ``rst_ni`` and on
+every output, so the same file also constrains a unit laid out on its own (see
+:doc:`layout`).
 
 .. list-table::
    :header-rows: 1
@@ -105,12 +107,13 @@ clock is ideal.
 
 There are two timing exceptions, both about the reset:
 
-* ``rst_ni`` is a false path. It is asynchronous to ``clk_i`` and only reaches the two
-  flops of ``bmb_rst_sync``.
-* Recovery and removal checks on every asynchronous reset pin are false paths. Until
-  placement the synchronized reset is a single unbuffered net into every flop, so a delay
-  computed for it now would mean nothing. These checks must come back once placement has
-  built the reset buffer tree.
+* ``rst_ni`` of ``bmb_tcspc`` is a false path. It is asynchronous to ``clk_i`` and only
+  reaches the two flops of ``bmb_rst_sync``. In a unit, ``rst_ni`` is the output of that
+  synchronizer and gets the input delays of the table.
+* Recovery and removal checks on every asynchronous reset pin are false paths in
+  ``syn/sta.tcl``, not in the SDC. Until placement the synchronized reset is a single
+  unbuffered net into every flop, so a delay computed for it now would mean nothing. The
+  layout times these checks after placement has built the reset buffer tree.
 
 Results
 -------

@@ -1,12 +1,13 @@
-# OpenROAD flow configuration of bmb_tcspc, default build, ASAP7 at the slow corner.
-# Run through syn/synth.sh (make synth). BMB_RTL may point at another RTL folder.
+# OpenROAD flow configuration, ASAP7. DESIGN_NAME is bmb_tcspc for make synth and the unit
+# for make pnr. BMB_RTL may point at another RTL folder.
 
 BMB_SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 BMB_RTL     ?= $(abspath $(BMB_SYN_DIR)/../rtl)
+BMB_UNIT    ?= bmb_tcspc
 
 export PLATFORM        = asap7
-export DESIGN_NAME     = bmb_tcspc
-export DESIGN_NICKNAME = bmb_tcspc
+export DESIGN_NAME     = $(BMB_UNIT)
+export DESIGN_NICKNAME = $(BMB_UNIT)
 
 # Sources in the order of the file list
 export VERILOG_FILES = $(addprefix $(BMB_RTL)/,$(shell sed -e 's/#.*//' $(BMB_RTL)/bmb_tcspc.f))
@@ -25,6 +26,32 @@ export ADDITIONAL_LEFS = $(foreach m,$(BMB_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(BMB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-# Slow corner (SS, 0.63 V, 100 C). The flow builds LIB_FILES from the corner's cell
-# libraries followed by ADDITIONAL_LIBS.
+# Slow corner (SS, 0.63 V, 100 C) for synthesis. The flow builds LIB_FILES from the
+# corner's cell libraries followed by ADDITIONAL_LIBS.
 export CORNER = WC
+
+# Layout (make pnr)
+ifeq ($(BMB_LAYOUT),1)
+
+# Timing and repair at the slow and the fast corner (FF, 0.77 V, 25 C)
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The platform's adder map brings in HAxp5, which is on the don't-use list, so adders are
+# left to ABC
+export ADDER_MAP_FILE =
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
+export MACRO_PLACE_HALO  = 2 2
+
+# A unit has thousands of ports (bmb_regs has 4,541), more than the die edge holds at the
+# default spacing of two tracks, so pins may sit on every track
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Detailed routing stops with DRT-9419 when global routing repairs a clock that is far
+# missed, so that repair is skipped
+export SKIP_INCREMENTAL_REPAIR = 1
+
+endif

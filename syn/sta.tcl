@@ -14,6 +14,11 @@ read_verilog $::env(BMB_NETLIST)
 link_design bmb_tcspc
 read_sdc $::env(BMB_SDC)
 
+# Recovery and removal checks on the asynchronous reset pins are left out before placement.
+# The synchronized reset is one unbuffered net into every flop until placement builds its
+# buffer tree, so any delay computed for it now is meaningless.
+set_false_path -to [all_registers -async_pins]
+
 # Constraint sanity: unclocked flops, unconstrained endpoints, loops
 check_setup -verbose > $out/sta_check.txt
 
