@@ -15,4 +15,5 @@ Bamberg-TCSPC
    sequencer
    verification
    synthesis
+   layout
    design_review

@@ -42,7 +42,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # left to ABC
 export ADDER_MAP_FILE =
 
-export CORE_UTILIZATION ?= 40
+# A small unit is sized by its pins rather than its cells
+BMB_UTILIZATION_bmb_seq = 25
+export CORE_UTILIZATION ?= $(or $(BMB_UTILIZATION_$(BMB_UNIT)),40)
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 

@@ -1,0 +1,290 @@
+Layout
+======
+
+The whole block synthesizes to about 315,000 cells and 24 SRAM macros, which is more than one
+run of the OpenROAD flow can place and route on our machines. We therefore lay out the block
+one unit at a time. Each unit (``bmb_regs``, ``bmb_peak`` and so on) is the top of its own
+flow run, from synthesis through detailed routing, with the same flow configuration and the
+same SDC as ``make synth``. A unit is clean when every net is routed, detailed routing leaves
+no DRC violation, and setup and hold slack are positive at the slow and the fast corner with
+the extracted parasitics and the built clock tree.
+
+Running it
+----------
+
+``make pnr UNIT=bmb_regs`` lays out one unit. ``make pnr`` lays out every unit of
+``PNR_UNITS`` in turn and fails if any of them fails. The flow runs with ``NUM_CORES=2``
+unless told otherwise. It needs ``FLOW_HOME`` as for ``make synth``, and ``yosys``,
+``openroad``, ``klayout`` and ``python3`` on the path. Every run starts from scratch in
+``$(BUILD)/pnr/<unit>``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - File in ``$(BUILD)/pnr/<unit>``
+     - Contents
+   * - ``pnr_report.txt``
+     - Summary: routing, DRC count, slack at both corners, cells and area, worst paths
+   * - ``sta/``
+     - The OpenROAD reports behind the summary, with the five worst paths of each corner
+       and check in full
+   * - ``flow/results/asap7/<unit>/base/6_final.odb``, ``6_final.v``, ``6_final.spef``
+     - Layout database, netlist and extracted parasitics
+   * - ``flow/reports/asap7/<unit>/base/5_route_drc.rpt``
+     - Violations left by detailed routing
+   * - ``flow.log``, ``sta/sta.log``
+     - Logs of the flow and of the checks
+
+The pieces are ``syn/pnr.sh`` (the run of one unit), ``syn/pnr_sta.tcl`` (the checks in
+OpenROAD) and ``syn/pnr_report.py`` (the summary). After the flow, ``syn/pnr_sta.tcl`` loads
+the final database with both corners, the flow's final SDC and the extracted parasitics, and
+``syn/pnr_report.py`` reads what it wrote. The target fails on any of these:
+
+* the flow stops with an error, or a file it must leave is missing
+* OpenROAD reports an error during the checks, or stops before the end
+* a report is missing or has a line that cannot be parsed
+* a signal net with two or more pins has no wire
+* the last detailed routing iteration leaves a violation (its count in the log must agree
+  with the DRC report)
+* the worst setup or hold slack is negative at either corner, reset recovery and removal
+  included
+* ``check_setup`` finds an unclocked register, an unconstrained endpoint or a loop
+* an input other than ``clk_i`` or an output lacks a minimum or a maximum delay in the SDC
+  written back by OpenROAD
+
+A negative slack therefore fails ``make pnr``, while it only shows as ``VIOLATED`` in
+``make synth``. A unit is released only from a clean layout.
+
+Units as flow tops
+------------------
+
+Every unit takes its configuration struct and type parameters with the defaults of the
+default build, so each can be the flow's top as it stands and no wrapper is needed. Its
+struct ports become flat bit vectors in the netlist (``ctrl_o[3363:0]`` of ``bmb_regs``, for
+example). Units exchange whole register and status structs, so they have thousands of port
+bits, and ``bmb_regs`` has 4,541 pins. At the default spacing of two tracks these do not fit along the
+edge of a die of 40% utilization, so pins may sit on every track (``PLACE_PINS_ARGS``).
+
+The SDC is ``syn/bmb_tcspc.sdc`` (see :doc:`synthesis`, Constraints). It puts the same
+budget on a unit's ports as on the block's: 30% of the period outside the unit and 5% as the
+earliest change, at every input except ``clk_i`` and at every output. The unit's neighbours
+therefore each get 30% of the cycle on a path that crosses between units. In a unit,
+``rst_ni`` comes from the reset synchronizer of ``bmb_tcspc``, so it is timed as a
+synchronous input, and recovery and removal into every flop are checked once the flow has
+buffered the reset net.
+
+Flow settings
+-------------
+
+The settings of ``make synth`` apply (see :doc:`synthesis`, Flow settings). ``syn/pnr.sh``
+adds the following through ``BMB_LAYOUT=1`` in ``syn/config.mk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``CORNERS``
+     - ``WC BC``
+     - Timing repair and the checks at the slow corner (SS, 0.63 V, 100 C) and the fast
+       corner (FF, 0.77 V, 25 C). Each corner's libraries are its cell libraries and the
+       macro libraries. Synthesis still maps at the slow corner.
+   * - ``ADDER_MAP_FILE``
+     - empty
+     - The platform's adder map brings in ``HAxp5``, which the platform lists as not to be
+       used. Adders are left to ABC.
+   * - ``CORE_UTILIZATION``
+     - 40
+     - Room for the hold buffers and for the pins of a unit
+   * - ``PLACE_DENSITY``
+     - 0.60
+     - The platform's value
+   * - ``MACRO_PLACE_HALO``
+     - 2 2
+     - In µm, for the units with SRAM macros
+   * - ``PLACE_PINS_ARGS``
+     - ``-min_distance 1 -min_distance_in_tracks``
+     - Pins on every track (see above)
+   * - ``SKIP_INCREMENTAL_REPAIR``
+     - 1
+     - Detailed routing stops with DRT-9419 after global routing has repaired a clock that
+       is missed by far, so that repair is skipped. Timing is repaired after placement and
+       after clock tree synthesis.
+
+Results
+-------
+
+Measured with ``make pnr UNIT=bmb_regs`` on the RTL of this release. The flow ran with
+``NUM_CORES=2`` on a shared machine, so the wall time is only a guide.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - ``bmb_regs``
+     - Unit
+   * - Unrouted signal nets
+     - 0 of 33,606
+     -
+   * - Violations after detailed routing
+     - 0
+     -
+   * - Worst setup slack, slow corner (WC)
+     - 564.4
+     - ps
+   * - Worst hold slack, slow corner (WC)
+     - 45.1
+     - ps
+   * - Worst setup slack, fast corner (BC)
+     - 710.0
+     - ps
+   * - Worst hold slack, fast corner (BC)
+     - 37.0
+     - ps
+   * - Total negative slack, both checks, both corners
+     - 0.0
+     - ps
+   * - Endpoints
+     - 11,242
+     -
+   * - Cells after synthesis
+     - 24,673
+     -
+   * - Standard cells after routing (without fill, decap and tap cells)
+     - 32,872
+     -
+   * - Standard cell area after routing
+     - 3,796.3
+     - µm²
+   * - Core
+     - 89.3 × 89.1 (47.7% used)
+     - µm
+   * - Pins with a minimum and a maximum delay
+     - 4,540 of 4,540 (``clk_i`` aside)
+     -
+   * - Wall time of the flow
+     - 2 h 23 min
+     -
+
+The cell count grows by a third from synthesis to routing. Most of that is 3,771 tie cells
+on the unused set pins of the reset flops, 4,535 port buffers and 1,013 hold buffers added
+after clock tree synthesis.
+The worst setup path at the slow corner runs from ``paddr_i`` to the read data register
+``prdata_o``. The worst hold paths are a port into the maintenance data register, reset
+removal, and flops that feed themselves.
+
+Units not laid out
+~~~~~~~~~~~~~~~~~~
+
+The other units were not laid out in this release, because each takes hours at two
+cores and the time went to ``bmb_regs``. They are in ``PNR_UNITS`` and run with
+``make pnr UNIT=<unit>`` as they stand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Why it was not run, and what to expect
+   * - ``bmb_seq``
+     - Started with ``make pnr UNIT=bmb_seq`` but not finished when this release was cut.
+       Its die is sized by its 3,636 pins rather than its cells (25% utilization).
+   * - ``bmb_peak``, ``bmb_fine``, ``bmb_result``
+     - Larger than ``bmb_regs`` before mapping, so each is expected to take longer than its
+       2 h 23 min. ``bmb_fine`` keeps both fine buffers in flops.
+   * - ``bmb_ingress``
+     - The largest unit (the window table with four read ports and the loss counters), too
+       large for one run on these machines.
+   * - ``bmb_accum``
+     - Holds the 24 SRAM macros, and misses 450 MHz by 581 ps before placement
+       (``make synth``), so its layout would fail on setup until the bank queue merge is
+       pipelined.
+
+Gate-level reset check
+----------------------
+
+``make gate-reset UNIT=<unit>`` simulates the routed netlist of a unit that ``make pnr`` has
+laid out, in Icarus with the platform's cell models, and fails if any output bit is X after
+reset. Every input except the clock and the reset is held at zero. The netlist starts from
+X, as Icarus leaves every flop. The testbench first runs two cycles with ``rst_ni`` high and
+requires that some output is still X, so the check is shown to be able to fail, then holds
+``rst_ni`` low for four cycles, releases it between edges and checks every output bit four
+cycles later. The testbench is generated by ``syn/gate_reset.py`` from the netlist's ports.
+
+GATEMeasured with ``make pnr UNIT=bmb_regs`` on the RTL of this release. The flow ran with
+``NUM_CORES=2`` on a shared machine, so the wall time is only a guide.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - ``bmb_regs``
+     - Unit
+   * - Unrouted signal nets
+     - 0 of 33,606
+     -
+   * - Violations after detailed routing
+     - 0
+     -
+   * - Worst setup slack, slow corner (WC)
+     - 564.4
+     - ps
+   * - Worst hold slack, slow corner (WC)
+     - 45.1
+     - ps
+   * - Worst setup slack, fast corner (BC)
+     - 710.0
+     - ps
+   * - Worst hold slack, fast corner (BC)
+     - 37.0
+     - ps
+   * - Total negative slack, both checks, both corners
+     - 0.0
+     - ps
+   * - Endpoints
+     - 11,242
+     -
+   * - Cells after synthesis
+     - 24,673
+     -
+   * - Standard cells after routing (without fill, decap and tap cells)
+     - 32,872
+     -
+   * - Standard cell area after routing
+     - 3,796.3
+     - µm²
+   * - Core
+     - 89.3 × 89.1 (47.7% used)
+     - µm
+   * - Pins with a minimum and a maximum delay
+     - 4,540 of 4,540 (``clk_i`` aside)
+     -
+   * - Wall time of the flow
+     - 2 h 23 min
+     -
+
+The cell count grows by a third from synthesis to routing. Most of that is 3,771 tie cells
+on the unused set pins of the reset flops, 4,535 port buffers and 1,013 hold buffers added
+after clock tree synthesis.
+The worst setup path at the slow corner runs from ``paddr_i`` to the read data register
+``prdata_o``. The worst hold paths are a port into the maintenance data register, reset
+removal, and flops that feed themselves.
+
+What is not covered
+-------------------
+
+* No unit but those in the results table has been laid out, and the block has never been
+  assembled from the units. Paths that cross from one unit into another are covered only by
+  the 30% budget on each side.
+* Parasitics are extracted at one RC corner and used for both timing corners.
+* The macros are timed with the placeholder ``fakeram7`` models, and they have no layout,
+  so the GDS has empty macro cells.
+* No antenna, density or KLayout DRC sign-off beyond what the flow does by default, and no
+  LVS.
+* The gate-level reset check looks at the unit's outputs only. No functional test runs on
+  a gate-level netlist.

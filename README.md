@@ -58,7 +58,7 @@ interrupt queue sit behind a 32-bit APB4 slave.
 | `rtl/` | the RTL, file list `rtl/bmb_tcspc.f`, top `bmb_tcspc` |
 | `dv/` | testbenches, models, tests, lint top, mutation scripts |
 | `doc/` | specification and design documents (reStructuredText), start at `doc/index.rst` |
-| `syn/` | elaboration, synthesis and timing scripts |
+| `syn/` | elaboration, synthesis, layout and timing scripts |
 | `sw/` | C register header `bmb_tcspc_regs.h` |
 
 ## Running
@@ -80,6 +80,8 @@ Python 3.11 must be on the path.
 | `make elab` | Yosys reads the default build and fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each against its test |
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 450 MHz (outside CI) |
+| `make pnr` | layout of each unit through routing, checked at the slow and the fast corner (`UNIT=<module>` for one, outside CI) |
+| `make gate-reset` | the routed netlist of a laid-out unit in Icarus from all-X state through reset (outside CI) |
 
 ## Measured results
 
@@ -95,6 +97,8 @@ target that measured it.
 | Accepted events equal histogram counts plus counted losses, per pixel | exact in every top-level test, including 2,844,000 events into one fine bin (2,695,905 clipped) | `make test-top-clip_fine` and the other top-level tests |
 | Histogram scan | 8,198 cycles for 8,192 words; clear of one half 1,025 cycles | `make test-accum` |
 | Every single-bit SRAM error corrected, double-bit and stuck address bits flagged | every used bit position of a word corrected; double-bit errors and 33 stuck address bits over the three macro columns flagged | `make test-accum`, `make test-top-ecc` |
+| Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | `bmb_regs` clean: 0 unrouted nets, 0 violations, worst setup +564.4 ps (WC) and +710.0 ps (BC), worst hold +45.1 ps (WC) and +37.0 ps (BC), 32,872 cells, 3,796 um^2. Other units not laid out yet | `make pnr UNIT=bmb_regs` |
+| Every output of a laid-out unit known after reset from an all-X start, gate level | `bmb_regs`: all 10 outputs (3,604 bits) known | `make gate-reset UNIT=bmb_regs` |
 | 450 MHz in ASAP7 (slow corner, before placement) | missed: worst setup slack -581.3 ps, 1,632 failing endpoints, all in the accumulator bank queues; 315,693 cells, 121,147 um^2 with 24 macros | `make synth` |
 
 The accuracy comparison accepts a record that matches the model with the ambient moved by
@@ -122,9 +126,15 @@ decision (see the fine estimator's Testbench files section). The range must stil
   lane FIFO through the new same-row merge of an accumulator bank queue into its head
   register. The design met 450 MHz with +69 ps slack before that merge was added to stop
   the retroreflector stream from dropping events, so the merge compare must be pipelined.
-- Not run yet: `make coverage`, `make formal` and `make pnr` (no layout). `make synth` is
-  synthesis and static timing before placement, with an ideal clock and no wire
-  parasitics, at the slow corner only.
+- Not run yet: `make coverage` and `make formal`. `make synth` is synthesis and static
+  timing before placement, with an ideal clock and no wire parasitics, at the slow corner
+  only.
+- Only `bmb_regs` has been laid out (`make pnr UNIT=bmb_regs`, clean). `make pnr` over the
+  full unit list has not been run. `bmb_seq` was started but not finished, the other units
+  take hours each, and `bmb_accum` will fail on setup until its bank queue merge is
+  pipelined. The block has not been assembled from the units (see the Layout document).
+- No functional test runs on a gate-level netlist. `make gate-reset` only checks that a
+  laid-out unit's outputs are known after reset.
 - The ingress is large (about 90,000 generic cells before mapping), mostly the window table
   with four read ports and the loss counters with three update ports.
 - The maintenance port waits behind accumulation, clear and scan, so under continuous
