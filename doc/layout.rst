@@ -183,7 +183,7 @@ removal, and flops that feed themselves.
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
-The other units were not laid out in this release, because each takes hours at two
+The other units have no clean layout in this release, because each takes hours at two
 cores and the time went to ``bmb_regs``. They are in ``PNR_UNITS`` and run with
 ``make pnr UNIT=<unit>`` as they stand.
 
@@ -194,8 +194,13 @@ cores and the time went to ``bmb_regs``. They are in ``PNR_UNITS`` and run with
    * - Unit
      - Why it was not run, and what to expect
    * - ``bmb_seq``
-     - Started with ``make pnr UNIT=bmb_seq`` but not finished when this release was cut.
-       Its die is sized by its 3,636 pins rather than its cells (25% utilization).
+     - Run with ``make pnr UNIT=bmb_seq`` (3,831 cells after synthesis, die sized by its
+       3,636 pins at 25% utilization), not clean. Detailed routing was still in its last
+       iterations when this release was cut, with two M5 spacing violations left from the
+       fourth iteration on, both between the ``clk_i`` pin and a neighbouring ``ctrl_i``
+       pin on the die edge. With pins on every track, the router cannot separate them.
+       The clock pin needs space of its own (or two-track spacing) before this unit can be
+       clean. Global routing showed no setup or hold violation.
    * - ``bmb_peak``, ``bmb_fine``, ``bmb_result``
      - Larger than ``bmb_regs`` before mapping, so each is expected to take longer than its
        2 h 23 min. ``bmb_fine`` keeps both fine buffers in flops.
@@ -225,7 +230,7 @@ reset.
 What is not covered
 -------------------
 
-* No unit but those in the results table has been laid out, and the block has never been
+* No unit but ``bmb_regs`` has a clean layout, and the block has never been
   assembled from the units. Paths that cross from one unit into another are covered only by
   the 30% budget on each side.
 * Parasitics are extracted at one RC corner and used for both timing corners.

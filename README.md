@@ -130,9 +130,10 @@ decision (see the fine estimator's Testbench files section). The range must stil
   timing before placement, with an ideal clock and no wire parasitics, at the slow corner
   only.
 - Only `bmb_regs` has been laid out (`make pnr UNIT=bmb_regs`, clean). `make pnr` over the
-  full unit list has not been run. `bmb_seq` was started but not finished, the other units
-  take hours each, and `bmb_accum` will fail on setup until its bank queue merge is
-  pipelined. The block has not been assembled from the units (see the Layout document).
+  full unit list has not been run. `make pnr UNIT=bmb_seq` was not finished and showed two
+  M5 spacing violations between the `clk_i` pin and its neighbouring `ctrl_i` pins, because
+  pins sit on every track. The other units take hours each, and `bmb_accum` is expected to
+  fail on setup until its bank queue merge is pipelined. The block has not been assembled from the units (see the Layout document).
 - No functional test runs on a gate-level netlist. `make gate-reset` only checks that a
   laid-out unit's outputs are known after reset.
 - The ingress is large (about 90,000 generic cells before mapping), mostly the window table
