@@ -183,8 +183,8 @@ removal, and flops that feed themselves.
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
-The other units have no clean layout in this release, because each takes hours at two
-cores and the time went to ``bmb_regs``. They are in ``PNR_UNITS`` and run with
+The other units have no clean layout in this release. Each takes hours at two cores, and
+only ``bmb_seq`` was run besides ``bmb_regs``. They are in ``PNR_UNITS`` and run with
 ``make pnr UNIT=<unit>`` as they stand.
 
 .. list-table::
@@ -194,13 +194,14 @@ cores and the time went to ``bmb_regs``. They are in ``PNR_UNITS`` and run with
    * - Unit
      - Why it was not run, and what to expect
    * - ``bmb_seq``
-     - Run with ``make pnr UNIT=bmb_seq`` (3,831 cells after synthesis, die sized by its
-       3,636 pins at 25% utilization), not clean. Detailed routing was still in its last
-       iterations when this release was cut, with two M5 spacing violations left from the
-       fourth iteration on, both between the ``clk_i`` pin and a neighbouring ``ctrl_i``
-       pin on the die edge. With pins on every track, the router cannot separate them.
-       The clock pin needs space of its own (or two-track spacing) before this unit can be
-       clean. Global routing showed no setup or hold violation.
+     - ``make pnr UNIT=bmb_seq`` fails with two routing violations. Both are M5 spacing
+       between the ``clk_i`` pin and a neighbouring ``ctrl_i`` pin on the die edge, left
+       from the fourth routing iteration to the last. With pins on every track, the router
+       cannot separate them, so the clock pin needs space of its own (or two-track spacing)
+       first. Everything else is clean: 0 of 4,740 nets unrouted, worst setup +488.4 ps
+       (WC) and +1,076.8 ps (BC), worst hold +18.5 ps (WC) and +12.3 ps (BC), 4,633 cells,
+       604.0 µm², a 46.8 × 46.7 µm core (25% utilization, sized by its 3,636 pins),
+       2 h 02 min.
    * - ``bmb_peak``, ``bmb_fine``, ``bmb_result``
      - Larger than ``bmb_regs`` before mapping, so each is expected to take longer than its
        2 h 23 min. ``bmb_fine`` keeps both fine buffers in flops.
