@@ -97,7 +97,7 @@ target that measured it.
 | Accepted events equal histogram counts plus counted losses, per pixel | exact in every top-level test, including 2,844,000 events into one fine bin (2,695,905 clipped) | `make test-top-clip_fine` and the other top-level tests |
 | Histogram scan | 8,198 cycles for 8,192 words; clear of one half 1,025 cycles | `make test-accum` |
 | Every single-bit SRAM error corrected, double-bit and stuck address bits flagged | every used bit position of a word corrected; double-bit errors and 33 stuck address bits over the three macro columns flagged | `make test-accum`, `make test-top-ecc` |
-| Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | `bmb_regs` clean: 0 unrouted nets, 0 violations, worst setup +564.4 ps (WC) and +710.0 ps (BC), worst hold +45.1 ps (WC) and +37.0 ps (BC), 32,872 cells, 3,796 um^2. `bmb_seq` fails on 2 pin spacing violations, other units not laid out yet | `make pnr UNIT=bmb_regs` |
+| Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | `bmb_regs` clean: 0 unrouted nets, 0 violations, worst setup +564.4 ps (WC) and +710.0 ps (BC), worst hold +45.1 ps (WC) and +37.0 ps (BC), 32,872 cells, 3,796 um^2. `bmb_seq` fails on 2 pin spacing violations, other units not laid out yet | `make pnr UNIT=bmb_regs`, `make pnr UNIT=bmb_seq` |
 | Every output of a laid-out unit known after reset from an all-X start, gate level | `bmb_regs`: all 10 outputs (3,604 bits) known | `make gate-reset UNIT=bmb_regs` |
 | 450 MHz in ASAP7 (slow corner, before placement) | missed: worst setup slack -581.3 ps, 1,632 failing endpoints, all in the accumulator bank queues; 315,693 cells, 121,147 um^2 with 24 macros | `make synth` |
 
