@@ -78,7 +78,7 @@ interrupt queue sit behind a 32-bit APB4 slave.
 | `rtl/` | the RTL, file list `rtl/bmb_tcspc.f`, top `bmb_tcspc` |
 | `dv/` | testbenches, models, tests, lint top, mutation scripts |
 | `doc/` | specification and design documents (reStructuredText), start at `doc/index.rst` |
-| `syn/` | elaboration, synthesis and timing scripts |
+| `syn/` | elaboration, synthesis, layout and timing scripts |
 | `sw/` | C register header `bmb_tcspc_regs.h` |
 
 ## Running
@@ -104,6 +104,8 @@ path, and `make mutant-proofs` also needs eqy and SymbiYosys.
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each compiled once and run against its own test, `MUTANT_JOBS` at a time (`doc/verification.rst`, Mutation testing) |
 | `make mutant-proofs` | the equivalence proofs behind waived test bugs, `dv/mutants/proofs/` (outside CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 450 MHz (outside CI) |
+| `make pnr` | layout of each unit through routing, checked at the slow and the fast corner (`UNIT=<module>` for one, outside CI) |
+| `make gate-reset` | the routed netlist of a laid-out unit in Icarus from all-X state through reset (outside CI) |
 
 ## Measured results
 
@@ -120,6 +122,8 @@ target that measured it.
 | Histogram scan | 8,198 cycles for 8,192 words; clear of one half 1,025 cycles | `make test-accum` |
 | Every single-bit SRAM error corrected, double-bit and stuck address bits flagged | every used bit position of a word corrected; double-bit errors and 33 stuck address bits over the three macro columns flagged | `make test-accum`, `make test-top-ecc` |
 | 450 MHz in ASAP7 (slow corner, before placement) | met: worst setup slack +56.5 ps (register unit), accumulator +200.1 ps, no failing endpoint; 316,949 cells, 121,394 um^2 with 24 macros; cells and area of every unit in the report | `make synth` |
+| Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | `bmb_regs` as it stood before the register changes of this release (new registers, error log snapshot, self-test, table port) clean: 0 unrouted nets, 0 violations, worst setup +564.4 ps (WC) and +710.0 ps (BC), worst hold +45.1 ps (WC) and +37.0 ps (BC), 32,872 cells, 3,796 um^2. The sequencer before its split fails on 2 pin spacing violations. Other units not laid out | `make pnr UNIT=bmb_regs`, `make pnr UNIT=bmb_seq` |
+| Every output of a laid-out unit known after reset from an all-X start, gate level | `bmb_regs` of the layout above: all 10 outputs (3,604 bits) known | `make gate-reset UNIT=bmb_regs` |
 
 The accuracy comparison accepts a record that matches the model with the ambient moved by
 one background step where the floored fixed-point background falls on the other side of a
