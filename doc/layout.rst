@@ -119,7 +119,10 @@ adds the following through ``BMB_LAYOUT=1`` in ``syn/config.mk``.
 Results
 -------
 
-Measured with ``make pnr UNIT=bmb_regs`` on the RTL of this release. The flow ran with
+Measured with ``make pnr UNIT=bmb_regs`` on the register unit as it stood before the
+register changes of this release (the new status, counter and table registers, the error
+log snapshot, the self-test and the table port, which brought it from about 24,600 to about
+43,800 cells in ``make synth``). The unit of this release has not been laid out. The flow ran with
 ``NUM_CORES=2`` on a shared machine, so the wall time is only a guide.
 
 .. list-table::
@@ -194,7 +197,8 @@ only ``bmb_seq`` was run besides ``bmb_regs``. They are in ``PNR_UNITS`` and run
    * - Unit
      - Why it was not run, and what to expect
    * - ``bmb_seq``
-     - ``make pnr UNIT=bmb_seq`` fails with two routing violations. Both are M5 spacing
+     - ``make pnr UNIT=bmb_seq``, run on the sequencer as it stood before its split into
+       submodules in this release, fails with two routing violations. Both are M5 spacing
        between the ``clk_i`` pin and a neighbouring ``ctrl_i`` pin on the die edge, left
        from the fourth routing iteration to the last. With pins on every track, the router
        cannot separate them, so the clock pin needs space of its own (or two-track spacing)
@@ -209,9 +213,8 @@ only ``bmb_seq`` was run besides ``bmb_regs``. They are in ``PNR_UNITS`` and run
      - The largest unit (the window table with four read ports and the loss counters), too
        large for one run on these machines.
    * - ``bmb_accum``
-     - Holds the 24 SRAM macros. Its bank queues miss 450 MHz by 581 ps before placement
-       (``make synth``), so its layout is expected to fail on setup until the bank queue
-       merge is pipelined.
+     - Holds the 24 SRAM macros, the largest unit after the ingress. Its bank queues now
+       meet 450 MHz before placement (``make synth``), but it has not been run.
 
 Gate-level reset check
 ----------------------
