@@ -119,6 +119,7 @@ module bmb_result
   logic                               sweep_mark;
   logic         [               31:0] sweeps;
   logic                               table_mark;
+  logic                               table_mark_q;
   logic                               cand_marked;
   logic         [               31:0] sweep_marked_q;
 
@@ -311,13 +312,15 @@ module bmb_result
       dropped_fifo_q        <= '0;
       evt_result_overflow_q <= 1'b0;
       sweep_marked_q        <= '0;
+      table_mark_q          <= 1'b0;
     end else begin
+      table_mark_q <= table_mark;
       if (fifo_drop) begin
         dropped_fifo_q <= dropped_fifo_q + 1'b1;
       end
       evt_result_overflow_q <= fifo_drop;
       sweep_marked_q <= sweep_marked_q + 32'(rec_marked) + 32'(in_marked_q) + 32'(cand_marked)
-          + 32'(table_mark);
+          + 32'(table_mark_q);
     end
   end
 

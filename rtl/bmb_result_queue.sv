@@ -68,17 +68,19 @@ module bmb_result_queue
 
   // Sweep marks
   for (genvar i = 0; i < Depth; i++) begin : g_mark
-    logic [TsBits-1:0] next_stamp;
+    logic old_in;
+    logic old_kept;
 
-    assign next_stamp = (push && (wr_ptr_q == PtrBits'(i))) ? in_data_i[TsLsb+:TsBits]
-        : mem_q[i][TsLsb+:TsBits];
+    // Both compares come from flops, and the late push decision only picks one
+    assign old_in = is_old(in_data_i[TsLsb+:TsBits], mark_ts_i);
+    assign old_kept = is_old(mem_q[i][TsLsb+:TsBits], mark_ts_i);
     assign newly[i] = mark_i && occupied_q[i] && !stale_q[i] && old_q[i];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         old_q[i] <= 1'b0;
       end else begin
-        old_q[i] <= is_old(next_stamp, mark_ts_i);
+        old_q[i] <= (push && (wr_ptr_q == PtrBits'(i))) ? old_in : old_kept;
       end
     end
   end

@@ -87,7 +87,7 @@ module bmb_result_ring
   logic                              cand_load;
   logic                              cand_leave;
   logic         [        TsBits-1:0] cand_age;
-  logic         [        TsBits-1:0] cand_next_stamp;
+  logic         [        TsBits-1:0] rec_sweep_age;
   logic         [        TsBits-1:0] cand_sweep_age;
   logic                              cand_old_q;
   logic                              cand_marked;
@@ -199,7 +199,8 @@ module bmb_result_ring
       marked_q     <= 1'b0;
       cand_old_q   <= 1'b0;
     end else begin
-      cand_old_q <= cand_sweep_age >= TsBits'(StaleTicks);
+      cand_old_q <= cand_load ? (rec_sweep_age >= TsBits'(StaleTicks))
+          : (cand_sweep_age >= TsBits'(StaleTicks));
       if (cand_load) begin
         cand_valid_q <= 1'b1;
         cand_stale_q <= rec_stale_i;
@@ -223,8 +224,8 @@ module bmb_result_ring
 
   assign cand_age = timestamp_i - cand_q.body.timestamp;
   // The age against the sweep time is registered a cycle ahead of the mark pulse
-  assign cand_next_stamp = cand_load ? rec_i.body.timestamp : cand_q.body.timestamp;
-  assign cand_sweep_age = mark_ts_i - cand_next_stamp;
+  assign rec_sweep_age = mark_ts_i - rec_i.body.timestamp;
+  assign cand_sweep_age = mark_ts_i - cand_q.body.timestamp;
   assign cand_marked = mark_i && cand_valid_q && !cand_stale_q && cand_old_q;
   assign cand_stale = cand_stale_q || cand_marked;
   assign cand_too_old = cand_age > TsBits'(cand_max_q);
