@@ -26,6 +26,7 @@
     if (name == "RING_CTRL") ring_enabled = value[0];
     if (name == "RING_SIZE") axi.ring_bytes = 16 << value[4:0];
     apb.wr(reg_addr(name, index), value);
+    if (name == "TS_PRESCALE") sb.ts_prescale_change(tb_cycle, value[15:0]);
     sb.shadow_update(name, value, index);
   endtask
 

@@ -236,6 +236,28 @@ class bmb_tb_sb;
   // First ordinary cycle after the last reset; the timestamp counts from there
   longint unsigned ts_origin;
   bit check_timestamps = 1'b1;
+  // Timestamp segments since reset, one per TS_PRESCALE value: the cycle a segment starts,
+  // the ticks counted before it, and its period. The divider's phase at a change of the
+  // prescaler is not modelled, so every change adds one tick of slack.
+  longint unsigned ts_segment_cycle[$];
+  longint unsigned ts_segment_ticks[$];
+  longint unsigned ts_segment_period[$];
+
+  function void ts_restart(longint unsigned now);
+    ts_origin = now;
+    ts_segment_cycle = {now};
+    ts_segment_ticks = {0};
+    ts_segment_period = {longint'(shadow.ts_prescale) + 1};
+  endfunction
+
+  function void ts_prescale_change(longint unsigned now, bit [15:0] prescale);
+    int last = ts_segment_cycle.size() - 1;
+    if (last < 0 || now < ts_segment_cycle[last]) return;
+    ts_segment_ticks.push_back(ts_segment_ticks[last]
+                               + (now - ts_segment_cycle[last]) / ts_segment_period[last]);
+    ts_segment_cycle.push_back(now);
+    ts_segment_period.push_back(longint'(prescale) + 1);
+  endfunction
   longint timestamps_checked;
   string case_path;
   int case_file;
@@ -647,17 +669,26 @@ class bmb_tb_sb;
   // testbench places the frame's first marker within a few cycles of the block's own edge, so
   // a marker that falls within eight cycles of a tick may take either value.
   function void check_frame_timestamp(int frame, bit [TsBits-1:0] timestamp);
-    longint unsigned period = longint'(shadow.ts_prescale) + 1;
     longint unsigned start;
-    bit [TsBits-1:0] early;
-    bit [TsBits-1:0] late;
+    int segment;
+    longint unsigned period;
+    longint unsigned ticks_low;
+    longint unsigned ticks_high;
+    bit [TsBits-1:0] offset;
     if (!check_timestamps || !frames.start_cycle.exists(frame)) return;
     start = frames.start_cycle[frame];
-    if (start < ts_origin + 8) return;
-    early = TsBits'((start - ts_origin - 8) / period);
-    late = TsBits'((start - ts_origin + 8) / period);
+    segment = ts_segment_cycle.size() - 1;
+    while (segment > 0 && ts_segment_cycle[segment] > start) segment--;
+    if (segment < 0 || start < ts_segment_cycle[segment] + 8) return;
+    period = ts_segment_period[segment];
+    ticks_low = ts_segment_ticks[segment] + (start - ts_segment_cycle[segment] - 8) / period;
+    ticks_high = ts_segment_ticks[segment] + (start - ts_segment_cycle[segment] + 8) / period
+                 + longint'(segment);
+    if (ticks_low >= longint'(segment)) ticks_low -= longint'(segment);
+    else ticks_low = 0;
+    offset = TsBits'(timestamp - TsBits'(ticks_low));
     timestamps_checked++;
-    if (timestamp != early && timestamp != late)
+    if (longint'(offset) > ticks_high - ticks_low)
       fail($sformatf("record: frame %0d timestamp %0d, its first marker came %0d cycles after reset (prescale %0d)",
                      frame, timestamp, start - ts_origin, shadow.ts_prescale));
   endfunction

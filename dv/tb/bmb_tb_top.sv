@@ -195,7 +195,7 @@ module bmb_tb_top;
     if (!tb_if.rst_n) edges_since_release = 0;
     else if (edges_since_release < 3) begin
       edges_since_release++;
-      if (edges_since_release == 3 && sb != null) sb.ts_origin = cycle;
+      if (edges_since_release == 3 && sb != null) sb.ts_restart(cycle);
     end
     if (sb != null && edges_since_release >= 3) begin
       phase_before = sb.frames.phase;
