@@ -177,8 +177,8 @@ current design. A row whose test does not exist yet says so.
      - A response watchdog (``WATCHDOG`` cycles after the burst's last W beat) halts the
        ring with cause timeout, logs the burst's address and forgets the outstanding bursts.
        Late responses are counted as owed and ignored.
-     - ``make test-result``; the top-level ring error test is listed under R1's neighbours
-       in the test plan
+     - ``make test-result`` and ``make test-top-ring_errors`` (a withheld response halts the
+       ring, re-arming works and later frames arrive)
    * - R20
      - A frame aborts while the fine estimator still works on the frame before it, and a
        second abort follows before the first aborted frame's records are out. There is
