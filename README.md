@@ -120,8 +120,15 @@ target that measured it.
 | Range of full-block frames against the NumPy model | worst 0.536 mm over 280 pixels | `make test-top-model` |
 | Accepted events equal histogram counts plus counted losses, per pixel | exact in every top-level test, including 2,844,000 events into one fine bin (2,695,905 clipped) | `make test-top-clip_fine` and the other top-level tests |
 | Histogram scan | 8,198 cycles for 8,192 words; clear of one half 1,025 cycles | `make test-accum` |
-| Every single-bit SRAM error corrected, double-bit and stuck address bits flagged | every used bit position of a word corrected; double-bit errors and 33 stuck address bits over the three macro columns flagged | `make test-accum`, `make test-top-ecc` |
-| 450 MHz in ASAP7 (slow corner, before placement) | met: worst setup slack +56.5 ps (register unit), accumulator +200.1 ps, no failing endpoint; 316,949 cells, 121,394 um^2 with 24 macros; cells and area of every unit in the report | `make synth` |
+| Every single-bit SRAM error corrected, double-bit and stuck address bits flagged, no wrong range delivered as good (histogram banks) | 234 single-bit flips over every bit of the three macro columns, the 186 in used bits corrected with exact records; 1,395 double-bit errors (every pair of used bits) and 176 stuck row address bits (11 bits, stuck at 0 and 1, on each bank) each flag their pixel within the frame with cause ECC; every other record exact | `make test-top-inject_single`, `make test-top-inject_double`, `make test-top-inject_address_0` to `_7`, `make test-accum` |
+| The same for the last-good table | 768 single-bit faults read back exact; 6,048 double-bit faults and 42 stuck row address bits (7 bits, 0 and 1, three columns) read CORRUPT; no wrong record read as good | `make test-top-table_inject` |
+| An unrefreshed table entry reads STALE after its first mark | STALE on every one of 169 reads through five sweeps at `TS_PRESCALE` 0, with reads and self-tests competing | `make test-top-sweep_stale` |
+| No record leaves or reads good beyond its age limit | 896 records with a small `MAX_AGE`: 185 sent, 711 dropped for age (401 marked by the sweep first), every W beat and every table read within its limit | `make test-top-age_long` |
+| Every pixel of an aborted frame gets one record | 6 aborts (backward and forward jumps in each phase), 768 records with cause sequence, both invariants exact across them | `make test-top-abort_phases` |
+| Disable in each phase finishes the last frame | every pixel of the last frame gets one record, the tail ends 16,000 to 18,000 cycles after the end marker; exact records after a calibration change and a self-test | `make test-top-disable_phases` |
+| A stream on one bank loses only counted events and the previous estimation meets its deadline | 109,030 of 144,000 events dropped, all counted; no deadline missed | `make test-top-single_bank` |
+| Self-test | every pass bit set in 176 cycles on an idle block | `make test-top-selftest` |
+| 450 MHz in ASAP7 (slow corner, before placement) | missed at the ports: worst setup slack -313.0 ps at 33 endpoints, all `paddr_i` to `prdata_o`; every unit met (worst +12.8 ps in the result store, accumulator +218.5 ps); 361,700 cells, 128,153 um^2 with 27 macros; cells and area of every unit in the report | `make synth` |
 | Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | `bmb_regs` as it stood before the register changes of this release (new registers, error log snapshot, self-test, table port) clean: 0 unrouted nets, 0 violations, worst setup +564.4 ps (WC) and +710.0 ps (BC), worst hold +45.1 ps (WC) and +37.0 ps (BC), 32,872 cells, 3,796 um^2. The sequencer before its split fails on 2 pin spacing violations. Other units not laid out | `make pnr UNIT=bmb_regs`, `make pnr UNIT=bmb_seq` |
 | Every output of a laid-out unit known after reset from an all-X start, gate level | `bmb_regs` of the layout above: all 10 outputs (3,604 bits) known | `make gate-reset UNIT=bmb_regs` |
 
@@ -132,38 +139,63 @@ decision (see the fine estimator's Testbench files section). The range must stil
 
 ## Known issues
 
-- The records of an aborted frame (cause sequence) are not built. `make test-top-abort`
-  fails for this reason and is listed as a known failure, so it does not fail `make test`.
 - A stream constructed to put two distinct words per cycle into one histogram bank loses
   events, because a one-port bank cannot serve four accesses per cycle. Every loss is
   counted, so the per-pixel invariant holds (675,993 of 900,000 dropped in
   `make test-top-throughput`). Lifting it would need a private one-read-one-write copy per
   lane, four times the SRAM.
-- Not built yet: the last-good table with its freshness readout and snapshot, the wrap
-  sweep, the record age check at the ring (the timestamp input of the result store is
-  unused), engine watchdogs, the ring re-arm after an error response beyond disable and
-  enable, and the host self-test. The interrupt sources for them exist but never fire.
-- Not tested at the top level yet: maintenance writes and the injection registers.
-- 450 MHz is met before placement with little margin for the wire delay that placement will
-  add. The worst path is in the register unit (`paddr_i` to the write-check flag, +56.5 ps).
-  It had +282.5 ps in the release before with the same register RTL, so the mapping of the
-  whole netlist moved it.
-- Not run yet: `make coverage`, `make formal` and `make pnr` (no layout). `make synth` is
-  synthesis and static timing before placement, with an ideal clock and no wire
-  parasitics, at the slow corner only.
-- The ingress is large (about 90,000 generic cells before mapping), mostly the window table
-  with four read ports and the loss counters with three update ports.
+- 450 MHz is missed by 313 ps before placement at 33 endpoints, all bits of `prdata_o` on
+  a combinational path from `paddr_i` through the register unit's table port and the
+  result store's snapshot answer back out to `prdata_o` (1,200 ps between the 667 ps input
+  and output delays). The read data must be taken from a flop only. Every unit meets
+  450 MHz inside, but the result store's worst path (the ring response watchdog) has only
+  +12.8 ps and the register unit's +62.2 ps, too little for the wire delay placement will
+  add (`make synth`). This is the second synthesis run of this release: the first missed by
+  645 ps in the wrap sweep's age compares, which are now registered.
+- Not run yet: `make coverage` and `make formal`. `make synth` is synthesis and static
+  timing before placement, with an ideal clock and no wire parasitics, at the slow corner
+  only.
+- Layout (`make pnr`, unit by unit, see the Layout document): only `bmb_regs` has a clean
+  layout, and that is the register unit as it stood before this release's register changes.
+  The sequencer before its split fails on two M5 spacing violations at the `clk_i` pin,
+  because pins sit on every track. No other unit, and no unit of this release, has been
+  laid out, and the block has not been assembled from units. No functional test runs on a
+  gate-level netlist; `make gate-reset` only checks that a laid-out unit's outputs are known
+  after reset.
+- The ingress is large (about 88,000 cells), mostly the window table with four read ports
+  and the loss counters with three update ports.
 - The maintenance port waits behind accumulation, clear and scan, so under continuous
   traffic to one word it can wait without bound. It is meant for an idle block.
-- One of the 30 deliberate test bugs survives without a waiver: M0029, a flipped reset value
-  of the sequencer's frame-end flag. Every use of that flag in the first cycle after reset
-  is gated by state that reset leaves idle, so it looks equivalent, but a proof with
-  SymbiYosys was undecided after 600 s.
-  It is listed with its reason in `dv/mutants/known_survivors.tsv`, which `make mutants`
-  reports without failing. Three survivors are waived as equivalent in the table: M0008
-  and M0010 by argument, and M0030 by an eqy proof of the default build
-  (`make mutant-proofs`), which does not cover the small build. M0015 is caught only from
-  one random power-up state among the 128 extra seeds of `make test-top-reset_first`.
-- `.ci/run` has not been timed since the mutation runner was changed (see
-  `doc/verification.rst`, Mutation testing, for the measured rows and the estimate). Before
-  that change it took 40 minutes on an eight-core machine, 25 of them the mutants.
+- The self-test has no timeout. If the accumulator or the result store never answered it,
+  `SELFTEST_STATUS.BUSY` would stay set and the block could not be enabled until reset.
+- The ring response watchdog forgets timed-out bursts and keeps a 7-bit count of the
+  responses still owed. If such a response never comes, the response of a later burst is
+  taken for it. Its cycle stamp wraps after 2^25 cycles, so a timeout can come that much late
+  when `WATCHDOG` is raised from 0 while a burst waits.
+- The ring writer commits one record per cycle with an idle cycle between bursts, so a
+  stream of one record every cycle fills the record queue, and its drops are counted in
+  `RING_DROP_FIFO`. Deadline records leave the fine estimator at one per cycle and can do
+  this behind a slow interconnect. Sequence records of aborted frames are paced at one in
+  four cycles for this reason.
+- A last-good entry whose record check code is wrong after correction reads CORRUPT but is
+  counted in no register.
+- Not tested at the top level: maintenance writes through the `MAINT` registers by the host,
+  the peak search giving up a pixel halfway through its words (the gap never stalls the
+  scan), a stale mark on an aborted frame waiting in the abort queue, and a full abort
+  queue holding back a frame start.
+- One of the 30 deliberate test bugs survives without a waiver or proof: M0029, a flipped
+  reset value of the sequencer's frame-end flag. Every use of that flag in the first cycle
+  after reset is gated by state that reset leaves idle, so it looks equivalent, but a
+  SymbiYosys proof was undecided after 600 s. It is listed with its reason in
+  `dv/mutants/known_survivors.tsv`, which `make mutants` reports without failing. Two rows
+  are waived as equivalent by argument (M0008, M0010) and one is proved equivalent by eqy
+  in the default build (M0030, `make mutant-proofs`), which does not cover the small build.
+  M0015 is caught only from one random power-up state among the 128 extra seeds of
+  `make test-top-reset_first`.
+- `.ci/run` has not completed on the final state. A run of it on an earlier state of this
+  release, on a machine busy with synthesis and other builds, took 26 s for lint, 1,338 s
+  for the tests (three table tests failed there on a testbench timestamp check that did not
+  follow `TS_PRESCALE` changes, fixed since) and 7 s for elab, and its mutants stage was
+  cut off. A full `make mutants` on a busy machine took 2,321 s before the last changes of
+  the result store; the result store and reset rows were rerun afterwards (`make mutants
+  MUTANT_IDS=...`). The aim of half an hour is likely missed.
