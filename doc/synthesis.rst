@@ -147,38 +147,42 @@ Measured with ``make synth`` on the default build, slow corner, on the RTL of th
      - Value
      - Unit
    * - Worst setup slack
-     - 56.5
+     - -313.0
      - ps
    * - Total negative slack
-     - 0.0
+     - -9,153.9
      - ps
    * - Failing endpoints
-     - 0 of 41,706
+     - 33 of 47,076
      -
    * - Standard cells
-     - 316,949
+     - 361,700
      -
    * - Standard cell area
-     - 40,901.2
+     - 46,628.8
      - µm²
-   * - SRAM macros (``fakeram7_2048x39``)
-     - 24
+   * - SRAM macros
+     - 24 ``fakeram7_2048x39`` and 3 ``fakeram7_128x64``
      -
    * - Macro area
-     - 80,492.6
+     - 81,524.5
      - µm²
    * - Total area
-     - 121,393.8
+     - 128,153.3
      - µm²
 
-450 MHz is met before placement. The worst path is in the register unit, from ``paddr_i``
-through the address decode and the shot-count sum checks to ``error_q``, and starts with the
-input delay of 667 ps. It had 282.5 ps in the release before. The register RTL has not
-changed since, so the difference comes from how ABC mapped the whole netlist. It is the
-register unit's path to fix if placement costs more than its margin. The accumulator's worst path is now the hold stage's add (200.1 ps). The bank
-queue paths that missed by 581.3 ps before the push stage now have at least 830.6 ps, and a
-lane FIFO of the ingress reaches a push stage with 933.9 ps to spare. The worst path into
-each unit:
+450 MHz is missed at the ports and met inside every unit. All 33 failing endpoints are bits
+of ``prdata_o``, on paths from ``paddr_i`` through the register unit's table port into the
+result store's snapshot answer and back out to ``prdata_o``. An APB read of ``LG`` words 1
+to 3 is answered from the snapshot in its setup phase, and the read data multiplexer that
+passes a table answer straight to ``prdata_o`` in the access phase makes the port-to-port
+path visible to timing. The path costs 1,200 ps between the 667 ps input delay and the
+667 ps output delay. Every unit's own worst path has positive slack. The worst, in the
+result store (12.8 ps), is the ring writer's response watchdog, from the response pointer
+through the last-beat cycle stamp and the timeout compare into the count of owed
+responses. The wrap sweep's age compares missed by 645 ps in the first synthesis of the
+last-good table and are now registered a cycle before the sweep's mark (see Timing fixes in
+the RTL). The worst path into each unit:
 
 .. list-table::
    :header-rows: 1
@@ -187,35 +191,36 @@ each unit:
    * - Unit
      - Slack (ps)
      - Worst path
-   * - ``bmb_regs``
-     - 56.5
-     - ``paddr_i`` to ``error_q`` (write checks)
-   * - ``bmb_accum``
-     - 200.1
-     - ``fix_valid_q`` of a bank to its ``hold_word_q`` (the saturating add)
-   * - ``bmb_peak``
-     - 335.1
-     - ``taps_q`` to ``tap_square_sum_q``
-   * - ``bmb_ingress``
-     - 353.6
-     - ``slot_pixel`` to ``count_q`` in the loss counters
-   * - ``bmb_fine``
-     - 417.9
-     - ``st_count_q`` to ``buf_peak_count_q``
-   * - ``bmb_result``
-     - 452.4
-     - ``res_o`` of the fine estimator to ``in_record_q``
-   * - ``bmb_seq``
-     - 497.4
-     - ``frame_end_q`` to ``degraded_frames_q``
    * - Top-level ports
-     - 1303.8
-     - ``count_o`` of the interrupt queue to ``irq_o``
+     - -313.0
+     - ``paddr_i`` to ``prdata_o`` through the table port and the snapshot answer
+   * - ``bmb_result``
+     - 12.8
+     - ``b_ptr_q`` to ``owed_q`` (response watchdog)
+   * - ``bmb_regs``
+     - 62.2
+     - ``paddr_i`` to the interrupt queue's count
+   * - ``bmb_accum``
+     - 218.5
+     - a bank's saturating add into its hold stage
+   * - ``bmb_peak``
+     - 337.1
+     - matched filter taps
+   * - ``bmb_ingress``
+     - 360.2
+     - loss counter update
+   * - ``bmb_fine``
+     - 429.1
+     - peak bookkeeping of the estimator
+   * - ``bmb_seq``
+     - 562.4
+     - frame statistics
 
 Cells and area of each unit come from the run that keeps the hierarchy (see Running it).
-The area includes the macros, so the accumulator and its banks carry the 24 SRAM macros.
-That run has 344,229 standard cells in total against 316,949 in the flat run, because no
-logic is optimized across the kept module boundaries.
+The area includes the macros, so the accumulator and its banks carry the 24 histogram
+macros and the result store the three table macros. That run has 398,692 standard cells in
+total against 361,700 in the flat run, because no logic is optimized across the kept
+module boundaries.
 
 .. list-table::
    :header-rows: 1
@@ -226,46 +231,46 @@ logic is optimized across the kept module boundaries.
      - Macros
      - Area (µm²)
    * - ``u_ingress``
-     - 87,955
+     - 88,127
      - 0
-     - 10,531.7
+     - 10,579.8
    * - ``u_accum``
-     - 90,227
+     - 89,346
      - 24
-     - 92,580.7
+     - 92,432.7
    * - ``u_accum.g_bank[0..7].u_bank``, each
-     - 9,005 to 9,528
+     - 8,819 to 9,400
      - 3
-     - 11,278.6 to 11,337.0
+     - 11,265.4 to 11,311.9
    * - ``u_peak``
-     - 31,970
+     - 32,047
      - 0
-     - 3,737.8
+     - 3,749.0
    * - ``u_fine``
-     - 68,565
+     - 77,840
      - 0
-     - 9,222.0
+     - 10,191.8
    * - ``u_seq``
-     - 3,685
+     - 5,588
      - 0
-     - 516.6
+     - 758.3
    * - ``u_result``
-     - 37,222
-     - 0
-     - 5,242.3
+     - 61,899
+     - 3
+     - 9,293.1
    * - ``u_regs``
-     - 24,591
+     - 43,830
      - 0
-     - 3,177.8
+     - 5,419.4
    * - ``bmb_tcspc`` (ports, reset synchronizer)
-     - 14
+     - 15
      - 0
      - 1.6
 
 Timing fixes in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Three paths are shaped for 450 MHz. In their plain form they miss it, and the structure
+Four paths are shaped for 450 MHz. In their plain form they miss it, and the structure
 below leaves everything seen at the ports as it is.
 
 The accumulator's bank queue merges a request into a waiting entry of the same row. Done in
@@ -291,6 +296,13 @@ adder in series.
 The register unit checks a write to a shot count against the sum of all three counts. Each
 of the three sums is formed with the written value in its place, and the address decode
 only selects a finished compare, so the decode and the adder are not in series.
+
+The wrap sweep marks every record waiting in the result store at once. Computed in the
+mark cycle, the age compare against the sweep time ran through the record queue's head
+multiplexer, the table port's arbitration and the SECDED encoder into the table macros,
+and missed 450 MHz by 645 ps. Every holder now registers its compare a cycle before the
+mark, from both the record it holds and the record it may take in that cycle, so the mark
+pulse only gates flops.
 
 What is not covered
 -------------------
