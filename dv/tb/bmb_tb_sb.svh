@@ -109,7 +109,8 @@ class bmb_tb_frames;
     have_prev = 1;
     prev_seq = seq;
 
-    if (running && !first && (step == 0 || int'(step) > seq_limit)) begin
+    // A step of 1 is normal whatever SEQ_LIMIT holds (Ingress, Shot markers)
+    if (running && !first && (step == 0 || (step != 1 && int'(step) > seq_limit))) begin
       aborted_frames.push_back(frame);
       degraded_of[frame] = degraded;
       aborts++;
@@ -196,6 +197,9 @@ class bmb_tb_sb;
   longint coarse_accepted[int];
   longint coarse_clips[int];
   longint deadline_records[int];
+  // Records of each frame as the estimator put them out, and those with DEGRADED set
+  longint frame_records[int];
+  longint degraded_records[int];
   bit allow_drops;
   bit allow_partial_scan;
   // A half whose contents an abort threw away, until it is next accumulated
@@ -316,6 +320,8 @@ class bmb_tb_sb;
     ring_skipped = 0;
     ring_store.delete();
     cause_records.delete();
+    frame_records.delete();
+    degraded_records.delete();
     last_record_cycle.delete();
   endfunction
 
@@ -551,6 +557,12 @@ class bmb_tb_sb;
       if (!deadline_records.exists(frame)) deadline_records[frame] = 0;
       deadline_records[frame]++;
     end
+    if (!frame_records.exists(frame)) begin
+      frame_records[frame] = 0;
+      degraded_records[frame] = 0;
+    end
+    frame_records[frame]++;
+    if (body.status.degraded) degraded_records[frame]++;
     if (!next_pixel.exists(frame)) begin
       next_pixel[frame] = 0;
       frame_timestamp[frame] = body.timestamp;

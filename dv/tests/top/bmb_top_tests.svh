@@ -1386,6 +1386,9 @@
       "peak_give_up": run_own_process(name);
       "stale_aborted": run_own_process(name);
       "abort_queue_full": run_own_process(name);
+      "lost_markers": run_marker_test(name);
+      "marker_wrap": run_marker_test(name);
+      "regrid": run_marker_test(name);
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
