@@ -172,6 +172,7 @@
   task automatic skip_markers(int unsigned frame, int unsigned from, int unsigned to,
                               bit rest = 1'b0);
     wait_marker_index(frame, from);
+    $display("frame %0d skips from index %0d to %0d at cycle %0d", frame, from, to, cycle);
     if (rest) spad.stream = StreamOff;
     markers.jump_delta = int'(to - from);
     markers.jump_pending = 1'b1;
@@ -222,8 +223,10 @@
       in_ring++;
       if (sb.ring_store[key].body.status.degraded != degraded) wrong_in_ring++;
     end
-    $display("FIGURE frame %0d: %0d records, %0d degraded, %0d in the ring (expected %0d records, degraded %0d)",
-             frame, produced, flagged, in_ring, count, degraded);
+    $display("FIGURE frame %0d: %0d records, %0d degraded, %0d with cause deadline, %0d in the ring (expected %0d records, degraded %0d)",
+             frame, produced, flagged,
+             sb.deadline_records.exists(frame) ? sb.deadline_records[frame] : 0, in_ring, count,
+             degraded);
     if (produced != count)
       fail($sformatf("frame %0d: %0d records, expected %0d", frame, produced, count));
     if (flagged != (degraded ? produced : 0) || wrong_in_ring != 0)
