@@ -164,7 +164,10 @@ someone who has not read the RTL. The scoreboard calls ``ref_peak`` for every co
 ``bmb_ref_ingress`` for the outcome of every event. The testbench also computes the record
 check code on its own, so two independent codings of the CRC agree with the block. The
 phase that events belong to comes from the testbench's own frame tracker, which follows the
-markers it sent through the rules of :doc:`interface` and :doc:`sequencer`. Calibration
+markers it sent through the rules of :doc:`interface` and :doc:`sequencer`. The marker tests
+(``dv/tests/top/bmb_top_markers.svh``) also run the reference model's sequencer
+(``bmb_ref_seq``) on every marker and fail when its frame, index, phase or degraded flag
+differs from the tracker's. Calibration
 values come from a shadow of the registers the test wrote, never from the design.
 
 The double-precision model ``dv/model/bmb_fine_model.py`` bounds the accuracy. The model
@@ -574,6 +577,41 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        as outside a phase), frame 5 at the first marker afterwards, records in the order of
        frames 0 to 5 with 128 each, the aborted frames' records with cause sequence and exact
        fields, one FRAME_ABORT vector, ``FRAMES`` 6
+   * - ``test-top-lost_markers``
+     - Eleven frames with lost markers at every boundary: the last coarse shot, the first
+       fine shot, the last fine shot, the next frame's first marker, three in a row across
+       the gap start, a pair across the frame end, a pair across the fine start, two shots of
+       the old frame and one of the new, one of the old and two of the new, and a marker with
+       bad parity at a gap start. Frames 3 and 7 lose none. The reference model's sequencer
+       (``bmb_ref_seq``) takes every marker beside the tracker, and after each loss
+       ``STATUS``, ``ACCEPTED``, ``REJ_PHASE`` and ``REJ_FINE`` are read in the shot of the
+       next marker.
+     - :doc:`sequencer` (Lost markers and its Example): a lost shot degrades the frame its
+       index falls in and moves no boundary; every record of frames 0 to 2, 4 to 6 and 8 to
+       10 degraded and none of frames 3 and 7, every record exact, ``SHOTS_LOST`` 18,
+       ``DEGRADED_FRAMES`` 9, ``MARKER_PARITY`` 1, ``FRAMES`` 11
+   * - ``test-top-marker_wrap``
+     - Frame 1 starts at sequence 65,500, so its gap start, fine start and end fall at 28, 44
+       and 68, and loses 65,535 and 0 in its coarse phase. After a disable the markers pause
+       and come back at 65,328, a jump that starts frame 3 because no frame runs. Frame 5
+       starts at 0 and loses 65,535 and 0 across its first marker. ``STATUS`` and the
+       counters are read at every boundary behind the wrap.
+     - :doc:`interface` (Shot markers, Frames and phases): indices and deltas modulo 2^16,
+       frames 1, 4 and 5 degraded, every record exact, ``SHOTS_LOST`` 4,
+       ``DEGRADED_FRAMES`` 3, ``FRAMES`` 6
+   * - ``test-top-regrid``
+     - ``SEQ_LIMIT`` 255, ten frames, each skip a jump of the marker source. Frame 1 skips
+       its gap (coarse index 60 or later to fine index 85), frame 2 jumps from fine index 90
+       to 168 (``T + C``) across the wrap, frame 3 from fine index 90 to 167, frame 5 from
+       coarse index 40 or later to 109 and frame 7 from coarse index 10 or later to 178. A
+       skip out of the coarse phase waits for the previous frame's last record, and the lanes
+       rest for three shots after it while half 0 is cleared. Frames 3 and 8 lose one more
+       marker each (Not covered below).
+     - :doc:`sequencer` (Lost markers, Deadlines): frames 3 and 8 start at their jump marker
+       and frame 4 at ``s0 + T`` in its last coarse shot, with ``STATUS`` read at indices 63
+       and 64 of each; frame 1's 128 context entries and records with cause deadline; no
+       context entry and no record for frames 5 and 7; ``DEADLINE_MISSES`` 2 (frame 1's
+       search and frame 3's estimation); frames 1 to 8 degraded; every other record exact
 
 Results
 ~~~~~~~
@@ -778,6 +816,28 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        records; after the three markers ``STATUS`` 0x00040002 and ``FRAMES`` 5; records in
        the order of frames 0 to 5, 512 with cause sequence, 256 exact; ``FRAMES`` 6
      - no frame started with the queue full, no record lost
+   * - ``test-top-lost_markers``
+     - 18 lost shots in ten places and one marker with bad parity over 11 frames;
+       ``STATUS`` and the counters as the tracker has them in the shot after every loss;
+       1,408 records exact, all 128 records of frames 0 to 2, 4 to 6 and 8 to 10 degraded and
+       none of frames 3 and 7; ``SHOTS_LOST`` 18, ``DEGRADED_FRAMES`` 9, ``MARKER_PARITY`` 1,
+       ``FRAMES`` 11, the reference model's sequencer the same; 103,370 events accepted,
+       all counted
+     - each lost shot degrades its own frame (:doc:`sequencer`, Example)
+   * - ``test-top-marker_wrap``
+     - ``STATUS`` at indices 63, 64, 79 and 80 of frame 1 and 63 and 64 of frame 5, all
+       behind the wrap, as the index gives; 768 records exact, frames 1, 4 and 5 degraded
+       and frames 0, 2 and 3 not; ``SHOTS_LOST`` 4, ``DEGRADED_FRAMES`` 3, ``FRAMES`` 6
+     - as specified
+   * - ``test-top-regrid``
+     - skips from index 60 to 85, 90 to 168, 90 to 167, 40 to 109 and 15 to 178; frames 3
+       and 8 at index 0 and frame 4 at index 63 after their jump markers, their gaps at
+       index 64; frame 1 with 128 cut context entries and 128 records with cause deadline;
+       frame 3 with 9 records estimated and 119 with cause deadline, 12 of them in
+       ``RING_DROP_FIFO``; no context entry and no record for frames 5 and 7; 777 records
+       exact and 247 with cause deadline; ``DEADLINE_MISSES`` 2, ``SHOTS_LOST`` 409,
+       ``DEGRADED_FRAMES`` 8, ``FRAMES`` 10; 16,565 events of cleared or cut halves
+     - as specified
 
 Run time
 ~~~~~~~~
@@ -811,6 +871,11 @@ to 150 s each, about 24 min of CPU time together, most of it the eight
 16 s, 14 s and 13 s of wall time, for 262,230, 376,914, 292,479 and 312,920 cycles, and
 ``test-top-smoke`` took 20 s beside them. ``make build-top-0 NPROC=2`` with them took 13 to
 17 min of wall time on the busy machine. Seeds 2 and 3 pass as well.
+
+``test-top-lost_markers``, ``test-top-marker_wrap`` and ``test-top-regrid`` were added after
+them. On the shared machine they took 110 s, 56 s and 81 s of wall time for 1,312,827,
+749,829 and 893,101 cycles, the first and the last side by side, and ``make build-top-0
+NPROC=2`` with them took 21 min.
 
 Cover points
 ------------
@@ -880,8 +945,7 @@ present.
 Not covered
 -----------
 
-These parts of the plan are not in the top-level tests yet: the ``INJECT`` registers, lost
-markers across a frame boundary and the re-grid rule (modelled by the tracker, not driven),
+These parts of the plan are not in the top-level tests yet: the ``INJECT`` registers,
 the ``LG_INJECT`` registers, and the 10,000-pixel accuracy run, which belongs to the fine
 estimator's testbench. The ECC campaign judges the error log by its first event only,
 because a frame holds one fault per pixel. The testbench does not judge the exact cycle at
@@ -899,6 +963,15 @@ the two addresses' codes of a zero word. The Frame sequencer document says that 
 abort queue frees an entry once the first queued frame "is sent" but not whether that is
 when the frame is handed to the estimator or when its last record leaves, so
 ``test-top-abort_queue_full`` sends markers again only after every record of that frame.
+
+The marker tests leave two outcomes open. :doc:`sequencer` (Lost markers) gives the shots
+lost at a frame end from index ``T`` on to the new frame, but after a re-grid the new frame
+starts at the marker itself, so those shots lie before its first marker, and :doc:`interface`
+(Records) defines DEGRADED as a lost shot of the frame. Both models count them for the new
+frame. ``test-top-regrid`` loses one more marker inside each re-grid frame, so the flag of a
+frame degraded only by shots before its re-grid is not judged. After a skip out of the coarse
+phase the next frame takes no event until half 0 is cleared, and no bound is given for that
+clear, so the lanes rest for three shots and the first cycle that accepts is not judged.
 
 The cases of :doc:`design_review` R11 and R12 for the last-good table are in
 ``test-top-sweep_stale`` (a stored bit flipped before the first sweep, reads after each wrap
