@@ -574,6 +574,64 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        as outside a phase), frame 5 at the first marker afterwards, records in the order of
        frames 0 to 5 with 128 each, the aborted frames' records with cause sequence and exact
        fields, one FRAME_ABORT vector, ``FRAMES`` 6
+   * - ``test-top-host_inject``
+     - Frames of 64, 16 and 24 shots. Seven pixels get a strong target in the middle of a
+       chosen coarse word, and bank and row come from the bank hash and the row layout,
+       worked back to half, pixel and word as a check against the reference model. Through
+       ``INJECT_*``: a single-bit fault (a data bit armed while idle, a check bit armed at
+       coarse shot 6), a double-bit fault (armed at coarse shot 6, and a data and a check
+       bit armed while idle), a folded-address fault (a bank bit armed at coarse shot 6, a
+       row bit armed while idle) and a double-bit fault in the pixel's fine word holding its
+       target, armed at fine shot 2. The code column of every flipped bit is measured first,
+       while idle, on the encoder (normal maintenance writes and ``MAINT_CHECK``).
+     - :doc:`registers` (Injection, Error log), :doc:`accumulator` (Injection, ECC): ARM
+       pending while idle and cleared by the unit's report in the coarse phase or gap (fine
+       phase for half 1); the error log with the case's kind, bank, row, slice, half,
+       pixel and frame and a syndrome equal to the XOR of the measured columns and of its
+       class; ``ECC_CORRECTED`` or ``ECC_UNCORRECTABLE`` once per injection, so every later
+       write-back of the word is clean; one vector of the right source; the pixel's context
+       and record cause ECC with no window or returns for an uncorrectable fault, every
+       other record cause 0 and equal to the model; the log still holding the last case at
+       the end
+   * - ``test-top-host_inject_arm``
+     - On the idle block through maintenance writes to one word: the fields of every
+       ``INJECT`` register; writes to another row and another bank with the arm pending; a
+       data bit, a check bit, two bits, a folded row bit, a folded bank bit and a bit above
+       the check bits, each followed by a second write; an ARM write while the arm is
+       pending; ARM written 0; an ARM write set up two edges before the GO of a timed write
+       and one at each edge from the end of GO to one edge after ARM falls, one per write;
+       an arm pending when the self-test starts (bank 0 row 2) and one written while it
+       runs (bank 0 row 1); an arm across a reset
+     - :doc:`registers` (Injection, Self-test), :doc:`accumulator` (Injection, Maintenance
+       port): no PSLVERR; other words clean and the arm still pending; the altered word in
+       the macro equal to the clean word XOR the flip, or with the fold's columns in its
+       check bits, the read's flags, syndrome and stored check bits to match, ARM clear
+       after it and the second write clean; one altered write for ARM written twice, none
+       after ARM written 0 or a reset; every ARM that reads set after a write is consumed
+       by the next write and every clear one leaves it clean, re-armed from the meeting
+       with the clear on; ``SELFTEST_STATUS`` 0x3F02 both times, ARM still set after it
+       and the next write to the word altered; no ECC count or log entry from maintenance
+       reads
+   * - ``test-top-host_inject_meet``
+     - The cycle in which ARM falls after a timed maintenance write, then an ARM write whose
+       access phase is in the cycle that clears ARM, with reads of ``INJECT_CTRL`` in the
+       next three cycles, and the same for writes up to three edges either side
+     - :doc:`registers` (Injection) and :doc:`interface` (Register map, ``INJECT_CTRL``):
+       the write takes effect one cycle later, so ARM reads 0 in the cycle after the
+       meeting and 1 from the next, and the next write is altered
+   * - ``test-top-host_lg_inject``
+     - Frames of 64, 16 and 24 shots. Through ``LG_INJECT_*``, each armed ahead of the
+       estimator on the pixel's next record: one data bit, two bits, a folded pixel bit, a
+       bit above the check bits, and an ARM write while the arm is pending; then armed
+       while idle: one check bit, two bits held through a self-test (entry 1), a folded
+       pixel bit, and one bit written while a self-test runs (entry 0)
+     - :doc:`result_store` (Error injection, Table counters and events) and
+       :doc:`registers` (Injection, Self-test): the altered column in the macro equal to
+       the record's slice XOR the flip, ARM clear after the write; word 0 to 3 the exact
+       record for one bit, CORRUPT for two bits and a fold; two word-0 reads add 2 to
+       ``TABLE_CORRECTED`` or ``TABLE_UNCORRECTABLE`` (nothing for a bit above the check
+       bits), one ECC_CORRECTED or TABLE_ERROR vector; the next record written clean;
+       ``SELFTEST_STATUS`` 0x3F02 with the arm held, ARM still set after it
 
 Results
 ~~~~~~~
@@ -778,6 +836,32 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        records; after the three markers ``STATUS`` 0x00040002 and ``FRAMES`` 5; records in
        the order of frames 0 to 5, 512 with cause sequence, 256 exact; ``FRAMES`` 6
      - no frame started with the queue full, no record lost
+   * - ``test-top-host_inject``
+     - seven cases in frames 0 to 6, each logged with its kind, bank, row, slice, half,
+       pixel and frame; syndromes 0x1C (data bit 9 of slice 1), 0x08 (check bit 3), 0x24
+       and 0x1D (two bits), 0x1F (bank bit 0), 0x54 (row bit 4) and 0x44 (two bits, half
+       1), each the XOR of the measured columns; ARM cleared 406 to 1,615 cycles after an
+       arm in a frame, and with the frame's first hits after an arm while idle;
+       ``ECC_CORRECTED`` 2, ``ECC_UNCORRECTABLE`` 5, 5 records with cause ECC, 1,024
+       records equal to the model
+     - as specified
+   * - ``test-top-host_inject_arm``
+     - ``MAINT_SYNDROME`` 0x1C, 0x10 (check bit 4 of slice 2), 0x21, 0x51, 0x2F and 0 for
+       bit 33, each the measured columns, with the altered word in the macro; with GO set
+       up at edge T the altered word is in the macro at T+4 and ARM first reads 0 at T+6;
+       an ARM write set up at T+3 is merged into the pending arm, from T+4 on it re-arms;
+       ``SELFTEST_STATUS`` 0x3F02 with an arm held both times
+     - as specified
+   * - ``test-top-host_inject_meet``
+     - ARM write set up at T+4: ARM reads 1 at T+6, T+7 and T+8 (known failure)
+     - 0 at T+6, 1 from T+7
+   * - ``test-top-host_lg_inject``
+     - nine cases: one bit (a data bit, a check bit, ARM written twice, written during a
+       self-test) reads exact with ``TABLE_CORRECTED`` +2 for two reads, two bits and a fold
+       read CORRUPT with ``TABLE_UNCORRECTABLE`` +2, bit 52 reads exact and counts nowhere;
+       ``SELFTEST_STATUS`` 0x3F02 with an arm held both times; every next record clean;
+       ``TABLE_CORRECTED`` 8 and ``TABLE_UNCORRECTABLE`` 10 at the end
+     - as specified
 
 Run time
 ~~~~~~~~
@@ -811,6 +895,14 @@ to 150 s each, about 24 min of CPU time together, most of it the eight
 16 s, 14 s and 13 s of wall time, for 262,230, 376,914, 292,479 and 312,920 cycles, and
 ``test-top-smoke`` took 20 s beside them. ``make build-top-0 NPROC=2`` with them took 13 to
 17 min of wall time on the busy machine. Seeds 2 and 3 pass as well.
+
+The host injection tests came after those. Four at a time on a busy machine (a load of
+about 14 on eight cores) ``test-top-host_inject``, ``test-top-host_inject_arm``,
+``test-top-host_inject_meet`` and ``test-top-host_lg_inject`` took 82 s, 3 s, 2 s and 113 s
+of wall time, for 1,022,467, 16,587, 9,968 and 1,528,015 cycles. ``make build-top-0
+NPROC=6`` with them took 27 min of wall time on that machine, most of it one C++ file of
+the main test process. Seeds 2 and 3 give the same results, ``test-top-host_inject_meet``
+failing in the same way.
 
 Cover points
 ------------
@@ -874,17 +966,34 @@ A test that fails against the current design stays in ``make test`` and is liste
 ``TB_TOP_KNOWN_FAIL`` in ``dv/tb/Makefile.inc`` with its reason and, in a table here, with
 its stimulus, the expected and the seen result and the section that decides it. Such a test
 still runs and prints its figures and its failure, but does not fail the run. A listed test
-that passes prints a note that it should be taken off the list. No test is listed at
-present.
+that passes prints a note that it should be taken off the list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 50 25
+
+   * - Test
+     - Stimulus, expected, seen
+     - Decided by
+   * - ``top-host_inject_meet``
+     - On the idle block, ``INJECT_CTRL.ARM`` pending for one word and a maintenance write of
+       that word with GO set up at edge T: the altered word is in the macro at edge T+4, and
+       ARM reads 1 in a read set up at T+5 and 0 from T+6 on, so the report clears it at
+       edge T+5. An ARM write set up at T+4 has its access phase in the cycle that ends at
+       edge T+5, the cycle that clears ARM, and would take effect at that edge. Expected
+       ARM 0 at T+6 and 1 from T+7 (the write one cycle later). Seen 1 at T+6, T+7 and
+       T+8. A write set up at T+5 reads 1 from T+7, as any write, so no write is delayed.
+       The next write is still altered and then clears ARM, so the arm itself works; the
+       difference is the cycle in which ARM must read 0.
+     - :doc:`registers` (Injection), :doc:`interface` (Register map, ``INJECT_CTRL``)
 
 Not covered
 -----------
 
-These parts of the plan are not in the top-level tests yet: the ``INJECT`` registers, lost
-markers across a frame boundary and the re-grid rule (modelled by the tracker, not driven),
-the ``LG_INJECT`` registers, and the 10,000-pixel accuracy run, which belongs to the fine
-estimator's testbench. The ECC campaign judges the error log by its first event only,
-because a frame holds one fault per pixel. The testbench does not judge the exact cycle at
+These parts of the plan are not in the top-level tests yet: lost markers across a frame
+boundary and the re-grid rule (modelled by the tracker, not driven), and the 10,000-pixel
+accuracy run, which belongs to the fine estimator's testbench. The ECC campaign judges the
+error log by its first event only, because a frame holds one fault per pixel. The testbench does not judge the exact cycle at
 which the marker timeout ends the phase, only that events are rejected from 16 cycles after
 it on.
 
@@ -899,6 +1008,23 @@ the two addresses' codes of a zero word. The Frame sequencer document says that 
 abort queue frees an entry once the first queued frame "is sent" but not whether that is
 when the frame is handed to the estimator or when its last record leaves, so
 ``test-top-abort_queue_full`` sends markers again only after every record of that frame.
+
+The injection tests judge syndromes the same way. The column of a data bit is measured on
+the encoder, as the difference of the stored codes of two normal writes that differ in
+that bit, and the column of a fold bit as the difference of the codes of a zero word at two
+addresses that differ in that bit. ``test-top-host_inject`` and ``test-top-host_inject_arm``
+then expect the XOR of those columns (a check bit's unit vector, nothing for a bit above the
+check bits) in ``ERRLOG_SYNDROME`` and ``MAINT_SYNDROME``, besides the class of the
+syndrome. The table's check bits cannot be measured from the ports, so
+``test-top-host_lg_inject`` judges the stored word by its data bits and the unused bits
+above the check bits only. These outcomes are left open by :doc:`registers` (Injection) and
+are not judged: whether an ARM write that takes effect after the altered write but before
+the report clears ARM re-arms (``test-top-host_inject_arm`` only checks that ARM set always
+means a pending injection and ARM clear none); which ``INJECT_ADDR``, ``INJECT_FLIP``,
+``INJECT_FOLD`` or ``SLICE`` value applies when one is changed while an arm is pending (the
+tests rewrite the same values); ``SLICE`` 3; and what ``INJECT_CTRL`` and ``LG_INJECT_CTRL``
+read while the self-test runs. The host cannot time a table write, so the meeting of an
+``LG_INJECT_CTRL.ARM`` write with its clear is not driven.
 
 The cases of :doc:`design_review` R11 and R12 for the last-good table are in
 ``test-top-sweep_stale`` (a stored bit flipped before the first sweep, reads after each wrap

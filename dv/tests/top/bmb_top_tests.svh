@@ -1386,6 +1386,10 @@
       "peak_give_up": run_own_process(name);
       "stale_aborted": run_own_process(name);
       "abort_queue_full": run_own_process(name);
+      "host_inject": run_host_inject(name);
+      "host_inject_arm": run_host_inject(name);
+      "host_inject_meet": run_host_inject(name);
+      "host_lg_inject": run_host_inject(name);
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
