@@ -1389,6 +1389,10 @@
       "lost_markers": run_marker_test(name);
       "marker_wrap": run_marker_test(name);
       "regrid": run_marker_test(name);
+      "host_inject": run_host_inject(name);
+      "host_inject_arm": run_host_inject(name);
+      "host_inject_meet": run_host_inject(name);
+      "host_lg_inject": run_host_inject(name);
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
