@@ -688,7 +688,8 @@ are described in :doc:`registers`.
      - ``INJECT_CTRL``
      - RW
      - [0] ARM, [5:4] SLICE (0)
-     - next cycle, or one cycle later for an ARM write that meets the clear of ARM
+     - next cycle. An ARM write that meets the clear of ARM reads 1 from the next cycle
+       and reaches the unit one cycle later
    * - 0x1E4
      - ``INJECT_ADDR``
      - RW
@@ -724,7 +725,8 @@ are described in :doc:`registers`.
      - ``LG_INJECT_CTRL``
      - RW
      - [0] ARM, [5:4] SLICE, [14:8] PIXEL (0)
-     - next cycle, or one cycle later for an ARM write that meets the clear of ARM
+     - next cycle. An ARM write that meets the clear of ARM reads 1 from the next cycle
+       and reaches the unit one cycle later
    * - 0x214
      - ``LG_INJECT_FLIP``
      - RW

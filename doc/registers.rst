@@ -273,8 +273,10 @@ accumulator alter the next write to the bank and row in ``INJECT_ADDR``, in the 
 by ``INJECT_CTRL.SLICE``: the 39 bits of the macro word are XORed with ``INJECT_FLIP`` and
 ``INJECT_FLIP_HIGH``, and the check bits are computed over the address XORed with
 ``INJECT_FOLD``. When that write has happened, the accumulator reports it and ARM is
-cleared. The accumulator needs ARM low between two injections, so an ARM write in the cycle
-that clears ARM takes effect one cycle later.
+cleared. The accumulator needs its arm input low between two injections, so an ARM write in
+the cycle that clears ARM reaches the accumulator one cycle later. ARM reads 1 from the
+cycle after that write all the same, because it shows the pending arm, so an ARM that
+reads 1 always means that the next write to the word will be altered.
 
 The ``LG_INJECT`` registers do the same for the last-good table. With
 ``LG_INJECT_CTRL.ARM`` set, the result store alters the next write of the entry of

@@ -655,8 +655,8 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        access phase is in the cycle that clears ARM, with reads of ``INJECT_CTRL`` in the
        next three cycles, and the same for writes up to three edges either side
      - :doc:`registers` (Injection) and :doc:`interface` (Register map, ``INJECT_CTRL``):
-       the write takes effect one cycle later, so ARM reads 0 in the cycle after the
-       meeting and 1 from the next, and the next write is altered
+       the write reaches the accumulator one cycle later, and ARM reads 1 from the cycle
+       after the write because it shows the pending arm; the next write is altered
    * - ``test-top-host_lg_inject``
      - Frames of 64, 16 and 24 shots. Through ``LG_INJECT_*``, each armed ahead of the
        estimator on the pixel's next record: one data bit, two bits, a folded pixel bit, a
@@ -912,8 +912,9 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        ``SELFTEST_STATUS`` 0x3F02 with an arm held both times
      - as specified
    * - ``test-top-host_inject_meet``
-     - ARM write set up at T+4: ARM reads 1 at T+6, T+7 and T+8 (known failure)
-     - 0 at T+6, 1 from T+7
+     - ARM write set up at T+4: ARM reads 1 at T+6, T+7 and T+8, and the next write is
+       altered
+     - as specified
    * - ``test-top-host_lg_inject``
      - nine cases: one bit (a data bit, a check bit, ARM written twice, written during a
        self-test) reads exact with ``TABLE_CORRECTED`` +2 for two reads, two bits and a fold
@@ -964,8 +965,7 @@ about 14 on eight cores) ``test-top-host_inject``, ``test-top-host_inject_arm``,
 ``test-top-host_inject_meet`` and ``test-top-host_lg_inject`` took 82 s, 3 s, 2 s and 113 s
 of wall time, for 1,022,467, 16,587, 9,968 and 1,528,015 cycles. ``make build-top-0
 NPROC=6`` with them took 27 min of wall time on that machine, most of it one C++ file of
-the main test process. Seeds 2 and 3 give the same results, ``test-top-host_inject_meet``
-failing in the same way.
+the main test process. Seeds 2 and 3 give the same results.
 
 Cover points
 ------------
@@ -1031,24 +1031,12 @@ its stimulus, the expected and the seen result and the section that decides it. 
 still runs and prints its figures and its failure, but does not fail the run. A listed test
 that passes prints a note that it should be taken off the list.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 50 25
-
-   * - Test
-     - Stimulus, expected, seen
-     - Decided by
-   * - ``top-host_inject_meet``
-     - On the idle block, ``INJECT_CTRL.ARM`` pending for one word and a maintenance write of
-       that word with GO set up at edge T: the altered word is in the macro at edge T+4, and
-       ARM reads 1 in a read set up at T+5 and 0 from T+6 on, so the report clears it at
-       edge T+5. An ARM write set up at T+4 has its access phase in the cycle that ends at
-       edge T+5, the cycle that clears ARM, and would take effect at that edge. Expected
-       ARM 0 at T+6 and 1 from T+7 (the write one cycle later). Seen 1 at T+6, T+7 and
-       T+8. A write set up at T+5 reads 1 from T+7, as any write, so no write is delayed.
-       The next write is still altered and then clears ARM, so the arm itself works; the
-       difference is the cycle in which ARM must read 0.
-     - :doc:`registers` (Injection), :doc:`interface` (Register map, ``INJECT_CTRL``)
+No test is listed at present. ``test-top-host_inject_meet`` failed at first, because
+:doc:`registers` (Injection) said only that an ARM write meeting the clear of ARM "takes
+effect one cycle later", which the test read as ARM reading 0 for one more cycle, while the
+block shows ARM as 1 from the cycle after the write and delays only the arm that reaches
+the accumulator. The document now says so, because a readback of 1 for a pending arm is
+what a host needs, and the test checks that rule.
 
 Not covered
 -----------

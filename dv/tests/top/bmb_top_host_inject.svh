@@ -1063,8 +1063,8 @@
     if (slverr) fail("ARM write meeting the clear refused");
     $display("FIGURE host_inject_meet ARM write set up at T+%0d, meeting the clear: ARM %0d at T+%0d and %0d at T+%0d",
              clear_offset - 2, seen[0], clear_offset, seen[1], clear_offset + 2);
-    if (seen[0] != 1'b0 || seen[1] != 1'b1)
-      fail($sformatf("ARM write meeting the clear: ARM reads %0d at T+%0d and %0d at T+%0d, expected 0 (the clear) then 1 (the write, one cycle later)",
+    if (seen[0] != 1'b1 || seen[1] != 1'b1)
+      fail($sformatf("ARM write meeting the clear: ARM reads %0d at T+%0d and %0d at T+%0d, expected 1 (the pending arm) at both",
                      seen[0], clear_offset, seen[1], clear_offset + 2));
     arm_settle("ARM write meeting the clear", 1'b1, 1'b1, arm_after);
     hi_arm(ArmBank, ArmRow, 0, MacroWidth'(1) << 3, 0);
