@@ -259,6 +259,9 @@ module bmb_tb_top;
   `include "bmb_top_recovery.svh"
   `include "bmb_top_rare_cases.svh"
 
+  // One process per entry of run_test, written by the build (dv/tb/bmb_tb_test_processes.py)
+  `include "bmb_tb_test_processes.svh"
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -300,7 +303,7 @@ module bmb_tb_top;
       axi.run();
       power_up();
     join_none
-    run_test(test_name);
+    run_test_process(test_name);
     finish_test();
   end
 endmodule
