@@ -65,13 +65,17 @@ def write_processes(items, default, source, out):
     out.write("  int test_process = -1;\n")
     out.write("  bit test_process_done;\n\n")
 
+    # Every process waits on the same condition, so Verilator evaluates one trigger for all of
+    # them in every time step rather than one each
     for index, (labels, statement) in enumerate(items):
         out.write(f"  initial begin : test_process_{index}\n")
         out.write("    string name;\n")
-        out.write(f"    wait (test_process == {index});\n")
-        out.write("    name = test_name;\n")
-        out.write(f"    {statement}\n")
-        out.write("    test_process_done = 1'b1;\n")
+        out.write("    wait (test_process >= 0);\n")
+        out.write(f"    if (test_process == {index}) begin\n")
+        out.write("      name = test_name;\n")
+        out.write(f"      {statement}\n")
+        out.write("      test_process_done = 1'b1;\n")
+        out.write("    end\n")
         out.write("  end\n\n")
 
     out.write("  task automatic run_test_process(string name);\n")
