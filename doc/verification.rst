@@ -58,20 +58,35 @@ A run with ``+verilator+noassert`` keeps the design's assertions off throughout.
    * - ``dv/tests/top/bmb_top_table.svh``
      - The tests of the last-good table, the sweep, the record age and the self-test
    * - ``dv/tests/top/bmb_top_tests.svh``, ``bmb_top_directed.svh``
-     - The tests, picked at run time with ``+TEST=<name>``
+     - The tests, and ``run_test``, whose case statement maps each ``+TEST=<name>`` to its
+       task
+   * - ``dv/tb/bmb_tb_test_processes.py``
+     - Writes one process per entry of ``run_test`` into the build folder
    * - ``dv/tb/bmb_top_model_check.py``
      - Comparison of full-block records with the double-precision model
    * - ``dv/tb/run_top.sh``, ``dv/tb/Makefile.inc``
      - Runner and make targets
 
 One simulator is built per build configuration and all tests run on it, so ``make test``
-compiles the top level three times and no more. Every make target takes its sources from
-``$(RTL)`` and writes under ``$(BUILD)``, so a mutation run can point both at a copy.
-``make build-top`` only compiles the three simulators, and every ``test-top-<name>`` has a
-``build-top-<name>`` that only compiles its own. Every test has a cycle watchdog (4 million
-cycles, 8 million for the throughput test). Every test prints its measured figures as
-``FIGURE`` lines, its cover counts as ``COVER`` lines, its run time as a ``TIME`` line, and
-ends with ``PASS <test>`` or ``FAIL <test>`` and a nonzero exit.
+compiles the top level three times and no more. Inside the simulator every entry of
+``run_test`` runs in an ``initial`` process of its own, and the main process only starts
+the one that ``+TEST`` names and waits for it. We do this because Verilator inlines every
+task into the process that calls it, and a process becomes one C++ function that
+``--output-split-cfuncs`` cannot split. With every test called from the main process, that
+function had about 100,000 lines and GCC compiled it in one job. The build writes the
+processes from the case statement of ``run_test`` (``dv/tb/bmb_tb_test_processes.py``, output
+``bmb_tb_test_processes.svh`` in the build folder), so a new test needs nothing beyond its
+task and its entry in ``run_test``. Each entry must fit on one line
+(``"ring": test_ring();``), and the build stops on a line it cannot read or on a name given
+twice.
+
+Every make target takes its sources from ``$(RTL)`` and writes under ``$(BUILD)``, so a
+mutation run can point both at a copy. ``make build-top`` only compiles the three
+simulators, and every ``test-top-<name>`` has a ``build-top-<name>`` that only compiles its
+own. Every test has a cycle watchdog (4 million cycles, 8 million for the throughput test).
+Every test prints its measured figures as ``FIGURE`` lines, its cover counts as ``COVER``
+lines, its run time as a ``TIME`` line, and ends with ``PASS <test>`` or ``FAIL <test>`` and
+a nonzero exit.
 
 Device models
 -------------
@@ -1138,7 +1153,9 @@ and a fine estimator row about 60 s, plus the test.
 
 Memory is the limit of ``MUTANT_JOBS``. ``make build-top-0 MUTANT=1 NPROC=1``, the compile
 of a top-level row, took 166 s and its largest process 2,491 MB, so eight top-level rows
-compiling at once can take 20 GB of the machine's 23 GB.
+compiling at once can take 20 GB of the machine's 23 GB. Since every test has a process of
+its own, its largest process takes 1,485 MB (Where the time goes), so eight rows need about
+12 GB.
 
 Continuous integration
 ----------------------
@@ -1230,16 +1247,65 @@ CPU times are the better guide.
      - 66 s
      - 306 MB
 
+The table above was measured before every test got a process of its own (Environment).
 Of a top-level build, Verilator itself took about 95 s of CPU time with two jobs (33 to
-40 s with one, in mutation rows), and the C++ compile the rest. The default build is the longest step of the
-whole stage, and one file makes it so. Verilator inlines every task of the testbench top,
-the tests included, into one initial-block coroutine of about 100,000 lines, which
-``--output-split-cfuncs`` cannot split, and GCC then compiles that file at ``-O1`` in a
-single job however many jobs the build has. ``-fno-inline-funcs`` would give each task its
-own function, but Verilator 5.052 refuses it (IMPURE, tried with ``make build-top-0
-VERILATOR="verilator -fno-inline-funcs"``), because the tasks read the testbench's module
-variables. Moving the tests into a class or passing the state as
-arguments would lift this.
+40 s with one, in mutation rows), and the C++ compile the rest. Until then the default
+build was the longest step of the whole stage, and one file made it so. Verilator inlined
+every task of the testbench top, the tests included, into the main initial process, a
+coroutine of about 100,000 lines that ``--output-split-cfuncs`` cannot split, and GCC
+compiled it at ``-O1`` in a single job however many jobs the build had. With a process per
+test, the largest C++ function of the default build holds part of one test (the register
+test, about 11,000 lines), and the four joined files of ``-j 4`` hold 84,000 to 92,000 lines
+each.
+
+Two ways that leave the tests in the main process do not work in Verilator 5.052. A
+``no_inline`` line for a task or function in a ``.vlt`` file stops the compile with
+"Unsupported: no_inline for tasks", whatever the name or wildcard. The
+``/*verilator no_inline_task*/`` metacomment (tried in ``test_smoke``) and
+``-fno-inline-funcs`` stop it with IMPURE, because the tests read the testbench's module
+variables.
+
+The processes of the tests that are not run end as soon as the test is picked. A first
+version kept them waiting, each on a condition of its own, and every test then took 40 to
+57% more CPU time, which ``perf`` on ``test-top-smoke`` put in Verilator's trigger
+scheduler and in the waiting processes. The 21 processes that ``bmb_top_integrity.svh`` and
+``bmb_top_rare_cases.svh`` start for their own tests still wait that way in every run, and
+what they cost was not measured.
+
+The figures below come from empty build folders, one build at a time, the old testbench and
+the new one close together in time on the development machine while other jobs were
+running (load averages of 9 to 17 on its eight cores), so the wall times are long and
+noisy. Each cell gives wall time, CPU time and the largest process.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Target
+     - One process for every test
+     - A process per test
+   * - ``make build-top-0 NPROC=4``
+     - 1,219 s, 1,310 s, 3,107 MB
+     - 570 s, 685 s, 941 MB
+   * - ``make build-top-0 MUTANT=1 NPROC=4``
+     - 220 s, 219 s, 1,837 MB
+     - 173 s, 202 s, 760 MB
+   * - ``make build-top-1 NPROC=4``
+     - 218 s, 233 s, 1,838 MB
+     - 164 s, 195 s, 749 MB
+   * - ``make build-top-2 NPROC=4``
+     - 243 s, 258 s, 1,836 MB
+     - 138 s, 190 s, 752 MB
+   * - ``make build-top-0 MUTANT=1 NPROC=1`` (a mutation row)
+     - 208 s, 196 s, 2,665 MB
+     - 174 s, 163 s, 1,485 MB
+
+The builds without C++ optimization gain less, 16 to 43% of their wall time, and a mutation
+row, with its single compile job, gains mostly in memory. The tests' figures did not
+change. Five tests (``make test-top-smoke``, ``test-top-ecc``, ``test-top-corners``,
+``test-top-selftest`` and ``test-top-abort_phases``) printed the same ``TEST``, ``FIGURE``,
+``COVER`` and ``PASS`` lines from both simulators, and their CPU times were within 3% of
+each other, run side by side in pairs.
 
 Note that Verilator joins the generated files into as many files as the build has compile
 jobs, as the build folders show (two joined files with ``-j 2``, one with ``-j 1``). A build
@@ -1284,13 +1350,13 @@ the previous version of the runners.
      - 134 s
      - beside the test stage, so it adds no wall time
 
-CI meets the half hour with 33 s to spare, which leaves no room for coverage and formal.
-The default build's compile is the long pole. Verilator puts every testbench task, the
-tests included, into one coroutine function of about 100,000 lines, and GCC compiles that
-file in one job however many jobs the build has. Splitting the tests out of that one
-process (into a class, or tasks that take their state as arguments) would shorten it, and
-the rows of ``make mutants`` could use the cores that wait during that compile. Neither is
-done.
+CI met the half hour with 33 s to spare, which leaves no room for coverage and formal.
+The default build's compile was the long pole, because Verilator put every test into one
+coroutine function of about 100,000 lines and GCC compiled it in one job. Each test now has
+a process of its own (Environment), which cut ``make build-top-0`` to less than half of its
+wall time (Where the time goes), but ``.ci/run`` has not been run since, so the stage times
+above are from before that change. The rows of ``make mutants`` could also use the cores
+that wait during the test stage's compiles, which is not done.
 
 The ``-Wall`` pass waives SYNCASYNCNET, because every assertion's ``disable iff (!rst_ni)``
 reads the reset synchronously. The reset-use pass (``lint-reset-<build>``) defines
