@@ -1300,9 +1300,11 @@ noisy. Each cell gives wall time, CPU time and the largest process.
      - 208 s, 196 s, 2,665 MB
      - 174 s, 163 s, 1,485 MB
 
-The builds without C++ optimization gain less, 16 to 43% of their wall time, and a mutation
-row, with its single compile job, gains mostly in memory. The tests' figures did not
-change. Five tests (``make test-top-smoke``, ``test-top-ecc``, ``test-top-corners``,
+A second pair of ``make build-top-0 NPROC=4`` runs, the new testbench first and at load
+averages of 6 to 11, took 291 s (558 s of CPU time) against 1,146 s (1,374 s). The builds
+without C++ optimization gain less, 16 to 43% of their wall time, and a mutation row, with
+its single compile job, gains mostly in memory. The tests' figures did not change. Five
+tests (``make test-top-smoke``, ``test-top-ecc``, ``test-top-corners``,
 ``test-top-selftest`` and ``test-top-abort_phases``) printed the same ``TEST``, ``FIGURE``,
 ``COVER`` and ``PASS`` lines from both simulators, and their CPU times were within 3% of
 each other, run side by side in pairs.
@@ -1353,10 +1355,10 @@ the previous version of the runners.
 CI met the half hour with 33 s to spare, which leaves no room for coverage and formal.
 The default build's compile was the long pole, because Verilator put every test into one
 coroutine function of about 100,000 lines and GCC compiled it in one job. Each test now has
-a process of its own (Environment), which cut ``make build-top-0`` to less than half of its
-wall time (Where the time goes), but ``.ci/run`` has not been run since, so the stage times
-above are from before that change. The rows of ``make mutants`` could also use the cores
-that wait during the test stage's compiles, which is not done.
+a process of its own (Environment), which cut ``make build-top-0`` to between a quarter and
+a half of its wall time (Where the time goes). ``.ci/run`` has not been run since, so the
+stage times above are from before that change. The rows of ``make mutants`` could also use
+the cores that wait during the test stage's compiles, which is not done.
 
 The ``-Wall`` pass waives SYNCASYNCNET, because every assertion's ``disable iff (!rst_ni)``
 reads the reset synchronously. The reset-use pass (``lint-reset-<build>``) defines
