@@ -448,6 +448,41 @@ of compared returns, the number of pixels and confidences passed by these two
 rules, the worst range error and a final PASS or FAIL line, and exits nonzero
 on a failure or when the model cannot be loaded.
 
+The moved ambient is there to let a decision fall the other way, and we make
+sure it cannot hide a range error. A pixel's decisions agree with the unmoved
+model when its returns match in every field but the range (a confidence taken
+at a floor counts as a match) and each return's walk index, ``L`` of the
+record's intensity, equals the model's. For every such pixel compare.py takes
+the range error against the unmoved model, also when the pixel then passes
+only with the moved ambient, and it fails when that error is above 2 mm. It
+prints the number of pixels and returns that pass only with the moved ambient
+and their worst range error against the moved model, and the number of pixels
+whose decisions agree with the unmoved model and their worst range error
+against it.
+
+In ``fine-random-default`` (``make test-fine``) the figures are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pixels
+     - Count
+     - Worst range error
+     - Target
+   * - decisions as the unmoved model
+     - 9,974
+     - 0.573 mm against the unmoved model
+     - 2 mm
+   * - passed only with the moved ambient
+     - 33, with 64 returns
+     - 0.524 mm against the moved model
+     - 2 mm
+
+The other 105 pixels carry a context cause and have no returns to compare.
+Each of the 33 pixels passed only with the moved ambient differs from the
+unmoved model in a decision, six of them in the walk index alone, which puts
+their range 17 to 46 mm away from the unmoved model's.
+
 Tests
 ~~~~~
 

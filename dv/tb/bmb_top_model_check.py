@@ -73,6 +73,33 @@ def mismatch_field(model_returns, hw_returns):
     return None
 
 
+def walk_index(intensity):
+    value = min(int(math.floor(intensity)), 8191)
+    if value <= 0:
+        return 0
+    lead = value.bit_length() - 1
+    return min(4 * lead + (((4 * value) >> lead) & 3), 63)
+
+
+def decisions_agree(model_returns, hw_returns):
+    """Every field but the range matches, and so does the walk index taken from the intensity."""
+    if len(model_returns) != len(hw_returns):
+        return False
+    for model, hw in zip(model_returns, hw_returns):
+        if model["merged"] != hw["merged"] or model["confidence"] != hw["confidence"]:
+            return False
+        if abs(model["intensity"] - hw["intensity"]) > 1.0:
+            return False
+        if walk_index(model["intensity"]) != walk_index(hw["intensity"]):
+            return False
+    return True
+
+
+def range_error(model_returns, hw_returns):
+    return max([abs(m["range_mm"] - h["range_mm"]) for m, h in zip(model_returns, hw_returns)],
+               default=0.0)
+
+
 def matches(model_returns, hw_returns):
     if mismatch_field(model_returns, hw_returns) is not None:
         return None
@@ -99,6 +126,10 @@ def main():
     params, pairs = read_cases(args.cases)
     compared = 0
     nudged = 0
+    nudged_returns = 0
+    worst_nudged = 0.0
+    agreeing = 0
+    worst_agreeing = 0.0
     first_misses = {}
     failures = 0
     worst = 0.0
@@ -123,6 +154,11 @@ def main():
         # Otherwise single-target pixels: the model and the block both see at most one return
         elif len(model_returns) > 1 or len(hw_returns) > 1:
             continue
+        # Range error against the unmoved model wherever its decisions agree, also when the
+        # pixel then passes only with the moved ambient
+        if decisions_agree(model_returns, hw_returns):
+            agreeing += 1
+            worst_agreeing = max(worst_agreeing, range_error(model_returns, hw_returns))
         result = matches(model_returns, hw_returns)
         if result is None:
             field = mismatch_field(model_returns, hw_returns)
@@ -138,6 +174,8 @@ def main():
                 result = matches(moved_returns, hw_returns)
                 if result is not None:
                     nudged += 1
+                    nudged_returns += len(hw_returns)
+                    worst_nudged = max(worst_nudged, result)
                     break
         compared += 1
         if result is None:
@@ -152,6 +190,14 @@ def main():
     print(f"FIGURE model pixels {compared} nudged {nudged} mismatches {failures} "
           f"worst_range_error_mm {worst:.3f} (limit {RANGE_LIMIT_MM})")
     print(f"FIGURE model fields that differed before the retry: {first_misses}")
+    print(f"FIGURE model moved ambient only: pixels {nudged} returns {nudged_returns} "
+          f"worst_range_error_mm {worst_nudged:.3f} against the moved model")
+    print(f"FIGURE model decisions as the unmoved model: pixels {agreeing} "
+          f"worst_range_error_mm {worst_agreeing:.3f} against it (limit {RANGE_LIMIT_MM})")
+    if worst_agreeing > RANGE_LIMIT_MM:
+        failures += 1
+        print(f"range error {worst_agreeing:.3f} mm against the unmoved model on a pixel that "
+              f"shares its decisions")
     if two_return_pixels:
         print(f"FIGURE model two-return records {two_compared} worst_range_error_mm "
               f"{worst_two:.3f} (limit {RANGE_LIMIT_MM})")

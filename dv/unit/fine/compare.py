@@ -80,33 +80,49 @@ def confidence_near_floor(expected, background, span):
     return reachable
 
 
-def compare_returns(record, model, background, span, near_floor):
-    """Returns (mismatches, range errors) of a record's two returns against the model."""
+def walk_index(intensity):
+    return min(log_index(min(int(math.floor(intensity)), 8191)), 63)
+
+
+def compare_returns(record, model, background, span, near_floor, decisions=None):
+    """Returns (mismatches, range errors) of a record's two returns against the model.
+
+    A mismatch other than the range, and a walk index that differs, also go into decisions
+    when a list is given.
+    """
     problems = []
     errors = []
+    decisions = [] if decisions is None else decisions
     for index in range(2):
         valid, merged, range_mm, intensity, confidence = \
             record[6 + RETURN_FIELDS * index:6 + RETURN_FIELDS * (index + 1)]
         if index >= len(model):
             if (valid, merged, range_mm, intensity, confidence) != (0, 0, 0, 0, 0):
                 problems.append(f"ret[{index}] present, model has none")
+                decisions.append(problems[-1])
             continue
         expected = model[index]
         if valid != 1:
             problems.append(f"ret[{index}] missing")
+            decisions.append(problems[-1])
             continue
         if merged != int(bool(expected["merged"])):
             problems.append(f"ret[{index}] merged {merged}, model {int(expected['merged'])}")
+            decisions.append(problems[-1])
         if confidence != int(expected["confidence"]):
             reachable = confidence_near_floor(expected, background, span)
             if len(reachable) > 1 and confidence in reachable:
                 near_floor.append(index)
             else:
-                    problems.append(f"ret[{index}] confidence {confidence}, model "
+                problems.append(f"ret[{index}] confidence {confidence}, model "
                                 f"{expected['confidence']}")
+                decisions.append(problems[-1])
         if abs(intensity - expected["intensity"]) > INTENSITY_TOLERANCE:
             problems.append(f"ret[{index}] intensity {intensity}, model "
                             f"{expected['intensity']:.3f}")
+            decisions.append(problems[-1])
+        if walk_index(intensity) != walk_index(expected["intensity"]):
+            decisions.append(f"ret[{index}] walk index")
         error = abs(range_mm - expected["range_mm"])
         errors.append(error)
         if error > RANGE_TOLERANCE_MM:
@@ -143,10 +159,14 @@ def main():
     failures = []
     compared = 0
     boundary = 0
+    boundary_returns = 0
+    agreeing = 0
     near_floors = 0
     deadline_records = 0
     watchdog_records = 0
     worst = (0.0, -1)
+    worst_agreeing = (0.0, -1)
+    worst_moved = (0.0, -1)
 
     if len(records) != len(cases):
         failures.append(f"{len(records)} records for {len(cases)} pixels")
@@ -205,8 +225,19 @@ def main():
         # record may match the model with the ambient moved by one background step
         span = min(max(params["fine_span"], 1), 8)
         floors = []
+        decisions = []
         problems, errors = compare_returns(record, estimate_pixel(params, case),
-                                           background(case[AMBIENT_FIELD]), span, floors)
+                                           background(case[AMBIENT_FIELD]), span, floors,
+                                           decisions)
+
+        # Range error against the unmoved model wherever its decisions agree, whether or
+        # not the pixel then needs the moved ambient, so the retry hides no range error
+        if not decisions:
+            agreeing += 1
+            for error in errors:
+                if error > worst_agreeing[0]:
+                    worst_agreeing = (error, line)
+
         if problems:
             for shift in (-ambient_step, ambient_step):
                 moved = list(case)
@@ -218,6 +249,10 @@ def main():
                 if not moved_problems:
                     problems, errors = [], moved_errors
                     boundary += 1
+                    boundary_returns += len(moved_errors)
+                    for error in moved_errors:
+                        if error > worst_moved[0]:
+                            worst_moved = (error, line)
                     break
         near_floors += len(floors)
         for problem in problems:
@@ -240,6 +275,9 @@ def main():
         if not args.deadline:
             check(3, lambda r: r[5] == CAUSE_ECC and not any(r[6:]), "ECC pixel not flagged")
             check(4, lambda r: r[5] == CAUSE_NONE and not any(r[6:]), "pixel with no window")
+    if worst_agreeing[0] > RANGE_TOLERANCE_MM:
+        failures.append(f"pixel line {worst_agreeing[1]}: range {worst_agreeing[0]:.3f} mm off "
+                        f"the unmoved model, whose decisions it shares")
     if args.deadline and deadline_records == 0:
         failures.append("no deadline record")
     if watchdog_records != args.watchdog:
@@ -254,6 +292,12 @@ def main():
           f"{near_floors} confidences taken at a floor of I or B, "
           f"{deadline_records} deadline records, {watchdog_records} watchdog records")
     print(f"compare: worst range error {worst[0]:.3f} mm (pixel line {worst[1]}), "
+          f"limit {RANGE_TOLERANCE_MM} mm")
+    print(f"compare: moved ambient only: {boundary} pixels, {boundary_returns} returns, "
+          f"worst range error {worst_moved[0]:.3f} mm against the moved model "
+          f"(pixel line {worst_moved[1]})")
+    print(f"compare: decisions as the unmoved model: {agreeing} pixels, worst range error "
+          f"{worst_agreeing[0]:.3f} mm against it (pixel line {worst_agreeing[1]}), "
           f"limit {RANGE_TOLERANCE_MM} mm")
     if failures or (compared == 0 and not args.deadline):
         print(f"compare: FAIL ({len(failures)} failures)")
