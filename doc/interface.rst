@@ -386,7 +386,8 @@ read of ``IRQ_VECTOR`` pops the head.
    * - 14
      - TABLE_ERROR
      - error
-     - an uncorrectable or address error in the last-good table, found by a read or the sweep
+     - an uncorrectable or address error in the last-good table, found by a read or the sweep,
+       or a wrong record check code found by a word-0 read
    * - 15
      - SELF_TEST
      - self-test
@@ -613,6 +614,11 @@ are described in :doc:`registers`.
        table reads, wrap sweeps started, entries and records marked stale by the sweep, in
        this order, 4 bytes apart (0)
      - not writable
+   * - 0x154
+     - ``TABLE_CHECK_ERRORS``
+     - RO
+     - [31:0] word-0 reads that found a wrong record check code after correction (0)
+     - not writable
    * - 0x180
      - ``ERRLOG_KIND``
      - RW, any write clears the log, a read takes the snapshot
@@ -717,8 +723,10 @@ are described in :doc:`registers`.
    * - 0x204
      - ``SELFTEST_STATUS``
      - RO
-     - [0] BUSY, [1] DONE, pass bits [8] CORRECTED, [9] DOUBLE, [10] ADDRESS, [11]
-       TABLE_CORRUPT, [12] TABLE_STALE, [13] CLEARED (0)
+     - [0] BUSY, [1] DONE, [2] TIMEOUT, [3] PENDING, pass bits [8] CORRECTED, [9] DOUBLE,
+       [10] ADDRESS, [11] TABLE_CORRUPT, [12] TABLE_STALE, [13] CLEARED, [20:16] STEP (0).
+       TIMEOUT and STEP give the step abandoned after 8,192 cycles, PENDING that its request
+       is still open
      - not writable
    * - 0x210
      - ``LG_INJECT_CTRL``
@@ -875,6 +883,12 @@ word 0 keeps ``PREADY`` low until the cycle after the entry has been read, at mo
 cycles, because the sweep has priority on the table port. Words 1 to 3 take no wait state,
 except while a self-test request holds the table port (:doc:`registers`, Bus behaviour).
 
+A word-0 read that returns CORRUPT counts in ``TABLE_UNCORRECTABLE`` when a slice is
+uncorrectable or has an address error, and otherwise, because the record check code is wrong
+after correction, in ``TABLE_CHECK_ERRORS``. Either raises TABLE_ERROR. So every CORRUPT
+answer of a word-0 read is counted exactly once, and a read with a corrected slice and a
+wrong check code also counts in ``TABLE_CORRECTED``.
+
 The error log follows the same rule. A read of ``ERRLOG_KIND`` captures the whole log in a
 snapshot, and the other ``ERRLOG_*`` registers read from it. Without a valid snapshot they
 read NO-SNAPSHOT. Reset and every write to ``ERRLOG_KIND`` clear the snapshot's valid bit.
@@ -897,7 +911,13 @@ and ``CTRL.ENABLE`` is low. Otherwise the write ends with ``PSLVERR``. While it 
    two table entries and expects EMPTY.
 
 It then sets one pass bit per check in ``SELFTEST_STATUS``, sets DONE, clears BUSY and
-raises the SELF_TEST event. The histogram faults are found by maintenance reads, which
+raises the SELF_TEST event. Each step has a bound of 8,192 cycles. A step whose answer has
+not come by then ends the self-test early in the same way, with ``SELFTEST_STATUS.TIMEOUT``
+set, the step's number in STEP and the pass bits of its check and of every later check
+clear. PENDING stays set while the abandoned request is still open. Its late answer is
+dropped, and until it has come the maintenance registers refuse writes and a new self-test
+waits. The block can be enabled after a timeout, but the host first clears the test rows
+as described in :doc:`registers` (Self-test), which also gives the exact timing. The histogram faults are found by maintenance reads, which
 report only in their response, so they change neither the error log nor the ECC counters.
 The corrupt table entry is counted in ``TABLE_UNCORRECTABLE`` and raises TABLE_ERROR, as a
 host read of it would. Entries 0 and 1 of the last-good table are empty after a self-test.

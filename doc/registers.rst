@@ -144,7 +144,8 @@ A write of a value out of range ends with ``PSLVERR`` and changes nothing.
      - the ring is enabled, the value is below 4 or above 20, or the current ``RING_BASE``
        is not a multiple of ``16 << value``
    * - ``MAINT_CTRL``, ``MAINT_ADDR``, ``MAINT_DATA0`` to ``2``, ``MAINT_CHECK``
-     - ``MAINT_STATUS.BUSY`` is set, or the self-test runs
+     - ``MAINT_STATUS.BUSY`` is set, the self-test runs, or ``SELFTEST_STATUS.PENDING`` is
+       set
 
 Because both ring registers are checked against each other, ``RING_BASE`` is always aligned
 to the ring's size. To move a small ring to a larger size at an address that is only aligned
@@ -284,7 +285,8 @@ computed over the pixel index XORed with ``LG_INJECT_FOLD``. ARM is cleared by t
 store's report, with the same rule for an ARM write in that cycle.
 
 While the self-test runs it drives both injections itself. An injection the host has armed
-is held back and reaches the accumulator or the result store again when the self-test ends.
+is held back and reaches the accumulator or the result store again when the self-test ends,
+or after a timeout when ``SELFTEST_STATUS.PENDING`` has cleared (see `Self-test`_).
 
 Per-pixel tables
 ----------------
@@ -311,7 +313,8 @@ A write of ``SELFTEST_CTRL`` with GO set, while ``STATUS.IDLE`` is high and ``CT
 is low, starts the self-test. It clears DONE and the pass bits, sets
 ``SELFTEST_STATUS.BUSY`` and ``STATUS.SELFTEST_BUSY``, and holds ``STATUS.IDLE`` low until it
 ends, so the block cannot be enabled and no idle-only register can be written meanwhile.
-If a host maintenance request is still open, the self-test waits for its response. It then
+GO also clears TIMEOUT and STEP. If a host maintenance request is still open, or
+``SELFTEST_STATUS.PENDING`` is set, the self-test waits until both have cleared. It then
 runs the 20 steps below, one request at a time. Each step waits for its response, and for a
 write with a fault also for the injection report, before the next step starts.
 
@@ -416,3 +419,113 @@ Side effects:
 
 Running the self-test twice back to back gives the same result (``make
 test-top-selftest``).
+
+Step bound and timeout
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each step has a bound of 8,192 cycles. A step begins in the cycle after the previous step's
+check, and step 0 in the first cycle in which BUSY reads 1, so the wait for an open host
+maintenance request or for PENDING counts against step 0. A step completes when its answer,
+and for a write with a fault also the injection report, has arrived within its first 8,191
+cycles. Otherwise the step is abandoned in its 8,192nd cycle, and the self-test ends as
+after the last step: from the second cycle after the abandoned one, ``SELFTEST_STATUS``
+reads as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field of ``SELFTEST_STATUS``
+     - After a timeout
+   * - BUSY, DONE
+     - 0 and 1, set together with the pass bits
+   * - TIMEOUT (bit 2)
+     - 1
+   * - STEP (bits 20:16)
+     - the number of the abandoned step, 0 to 19
+   * - pass bits
+     - set only for a check whose steps all ran before the abandoned one and passed. The
+       check the abandoned step belongs to and every later check read 0.
+   * - PENDING (bit 3)
+     - 1 while the abandoned request is still open at the accumulator or the result store,
+       from the cycle after the abandoned step on
+
+The steps belong to the checks as follows: CORRECTED steps 0 and 1, DOUBLE 2 and 3, ADDRESS
+4 and 5, TABLE_CORRUPT 6 and 7, TABLE_STALE 8 and 9, CLEARED 10 to 19. The SELF_TEST event is
+raised as at a normal end. TIMEOUT and STEP keep their values until the next GO, and read 0
+after a self-test that ended normally. For example, a self-test whose step 6 gets no answer
+reads 0x0006_0706 once PENDING has cleared (DONE, TIMEOUT, CORRECTED, DOUBLE, ADDRESS, step
+6), and one that gets no answer in step 0 reads 0x0000_0006.
+
+We chose the bound with a wide margin over the longest wait a working block can cause. A
+table request waits at most 300 cycles behind the wrap sweep and the record updates
+(:doc:`interface`, Last-good table). On an idle block a maintenance request waits only
+behind a clear, at most a clear of both halves (2,049 cycles in the default build,
+:doc:`accumulator`, Clear engine), and in step 0 also behind one host maintenance request
+that meets the same clear. That is about a quarter of the bound. The maintenance port can
+wait without bound under traffic, but the self-test only runs while the block is idle.
+
+Late answers
+~~~~~~~~~~~~
+
+An abandoned request may still be open, and its answer can arrive after the timeout. The
+register unit keeps the port for that request until it is closed, and drops its answer, so
+that the answer is never taken for a later self-test step, a host maintenance request or an
+``LG`` read:
+
+* A maintenance request that the accumulator has not taken by the end of the abandoned step
+  is withdrawn and never reaches it.
+* A maintenance request that the accumulator has taken runs to its end there. The port is
+  released in the first cycle in which ``maint_ready`` is high again, because the accumulator
+  raises it in the cycle of its response (:doc:`accumulator`, Maintenance port). Until then
+  PENDING is set and the ``MAINT`` registers refuse writes. The response changes no register.
+* A table request stays in the table port until the result store has answered it, whether it
+  was taken before the timeout or is taken later, and the answer is dropped. The port is
+  also released when ``lg_req_ready`` is high again after the request was taken, because the
+  result store holds it low up to and including the cycle of its answer (:doc:`result_store`,
+  Last-good table). ``LG`` reads by the host wait behind it as behind any self-test request.
+
+A late write therefore completes as its step would have done it. The self-test keeps its own
+injection armed until PENDING clears, so a late write with a fault is stored with that fault,
+and the injection report is dropped. A host injection stays held back until PENDING clears,
+so it can neither alter the late write nor be cleared by its report. When the abandoned
+request had already been answered, PENDING is set for one cycle at most.
+
+A timeout leaves bank 0 rows 0 to 2 and last-good entries 0 and 1 as the steps before it
+left them, test patterns and faults included, and the late write, if any, adds its own. Before
+the block is enabled, the host waits for PENDING to clear and then runs the self-test again
+until it passes, or writes zero to the three rows through ``MAINT``. Entries 0 and 1 keep
+their contents (a test record, which may read as data, CORRUPT or STALE) until the block
+writes new records for pixels 0 and 1. ``CTRL.ENABLE`` is not refused while PENDING is set,
+so a unit that never answers cannot lock the block. A host maintenance request has no bound
+of its own, so one whose response never comes keeps ``MAINT_STATUS.BUSY`` set until reset,
+and every later self-test then times out in step 0.
+
+Testing the timeout
+~~~~~~~~~~~~~~~~~~~
+
+The timeout cannot be reached on a working block, so a testbench keeps answers back by
+forcing the response valid signals between the units in ``bmb_tcspc`` to 0, in the same way
+as ``make test-top-peak_give_up`` forces the scan channel. The block has no switch for this.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 28 50
+
+   * - Signal in ``bmb_tcspc``
+     - From, to
+     - Held at 0 during a self-test
+   * - ``maint_rsp_valid``
+     - ``u_accum`` to ``u_regs``
+     - The answers of maintenance steps (0 to 5, 10 to 15) are lost. Step 0 times out and the
+       self-test reads 0x0000_0006.
+   * - ``lg_rsp_valid``
+     - ``u_result`` to ``u_regs``
+     - The answers of table steps (6 to 9, 16 to 19) are lost. Step 6 times out and the
+       self-test reads 0x0006_0706.
+
+A forced answer is lost rather than delayed, because the accumulator and the result store
+close the request on their side as usual, so the port is released one cycle after the
+timeout. While ``lg_rsp_valid`` is forced, ``LG`` reads by the host get no answer either.
+After the force is released the block must work as before: a host maintenance request and
+an ``LG`` read are answered, and the next self-test passes.

@@ -355,8 +355,16 @@ of an entry that is valid and not stale, by the sweep or a word-0 read, counts i
 ``TABLE_CORRECTED`` and pulses ``evt_table_corrected_o`` (ECC_CORRECTED) when a slice was
 corrected and none is uncorrectable. It counts in ``TABLE_UNCORRECTABLE`` and pulses
 ``evt_table_error_o`` (TABLE_ERROR) when any slice is uncorrectable or has an address error.
-Reads of EMPTY or stale entries are not decoded for these counters. A wrong check code after
-correction reads CORRUPT but is counted nowhere, because it is not a SECDED error.
+Reads of EMPTY or stale entries are not decoded for these counters.
+
+A word-0 read whose answer is CORRUPT only because the check code of the corrected record is
+wrong (check 5 of `Word-0 checks`_) counts in ``TABLE_CHECK_ERRORS`` and also pulses
+``evt_table_error_o``, in the cycle after its answer. It is kept apart from
+``TABLE_UNCORRECTABLE`` because it is not a SECDED error: it points at a fault the code
+cannot see, such as an error that aliased to a valid code word or a record that was wrong
+before it was written. The sweep does not compute the check code, so only word-0 reads count
+here. When a sweep read and a word-0 read raise TABLE_ERROR in the same cycle, the two give
+one pulse, while both counters count.
 
 Wrap sweep
 ----------
@@ -414,6 +422,8 @@ Counters and events
      - AWADDR and cause of the burst that halted the ring, cleared when the ring is enabled
    * - ``TABLE_UPDATES``, ``TABLE_CORRECTED``, ``TABLE_UNCORRECTABLE``
      - table writes, corrected and uncorrectable table reads
+   * - ``TABLE_CHECK_ERRORS``
+     - word-0 reads that answered CORRUPT for a wrong record check code
    * - ``SWEEPS``, ``SWEEP_MARKED``
      - sweeps started, entries and records marked
    * - RING_OVERFLOW
@@ -425,7 +435,8 @@ Counters and events
    * - RING_THRESHOLD
      - the rising edge of the threshold condition
    * - ECC_CORRECTED, TABLE_ERROR
-     - each corrected or uncorrectable table read
+     - each corrected or uncorrectable table read, and for TABLE_ERROR also each wrong check
+       code found by a word-0 read
 
 The counters are 32 bits, wrap, and are cleared only by reset. Once the AXI side is quiet,
 every record is accounted for: the records delivered by the estimator equal

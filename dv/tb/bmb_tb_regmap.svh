@@ -12,7 +12,8 @@ class bmb_tb_regmap;
                            "ACCEPTED", "DROPPED", "MARKER_PARITY", "SHOTS_LOST", "FRAMES",
                            "DEGRADED_FRAMES", "TURNAROUND", "DEADLINE_MISSES", "ECC_CORRECTED",
                            "ECC_UNCORRECTABLE", "WATCHDOGS", "TABLE_UPDATES", "TABLE_CORRECTED",
-                           "TABLE_UNCORRECTABLE", "SWEEPS", "SWEEP_MARKED"};
+                           "TABLE_UNCORRECTABLE", "SWEEPS", "SWEEP_MARKED",
+                           "TABLE_CHECK_ERRORS"};
     // Without a snapshot the error log and last-good words read NO-SNAPSHOT (Interface
     // specification, Last-good table)
     bit [31:0] no_snapshot = 32'h8000_0004;
