@@ -171,7 +171,11 @@ The double-precision model ``dv/model/bmb_fine_model.py`` bounds the accuracy. T
 test writes every record, with its context and fine counts, in the fine estimator's
 case-file format, and ``bmb_top_model_check.py`` compares the single-target pixels with the
 model by the rules of :doc:`fine` (Comparison), the retry with the background moved by one
-Q.8 step included.
+Q.8 step included. As in the fine estimator's own comparison, it counts the pixels and
+returns that pass only on that retry, and it takes the range error against the unmoved model
+on every pixel whose decisions agree with it (returns, merged flags, confidence, intensity
+within 1 and walk index). Above 2 mm that error fails the test, so the retry cannot hide a
+range error.
 
 Checkers
 --------
@@ -449,6 +453,34 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
      - PSLVERR on the three refused starts and on the enable, ``SELFTEST_STATUS`` DONE with
        every pass bit, the SELF_TEST event and vector, entries 0 and 1 EMPTY and every other
        entry as the model holds it (:doc:`interface`, Self-test)
+   * - ``test-top-selftest_timeout``
+     - On the idle block after reset, two self-tests with the table answers held back
+       (``lg_rsp_valid`` forced low inside the block), then the force released, rows 0 to
+       2 and entries 0 and 1 read, a self-test, a host maintenance write and read of bank 0
+       row 0 and two frames. Then the same with the maintenance answers held back
+       (``maint_rsp_valid``), after which rows 0 to 2 are read. Of each pair of held-back
+       runs, the first reads ``SELFTEST_STATUS`` in the cycle before the earliest end and
+       the second in the latest first cycle of the end. ``CTRL.ENABLE`` is written after
+       each pair
+     - :doc:`registers` (Step bound and timeout, Late answers): BUSY until the second cycle
+       after the step's 8,192nd, then 0x0006_0706 (step 6) and 0x0000_0006 (step 0), held
+       until the next GO, ``STATUS.IDLE`` back, no request left on either port, one
+       SELF_TEST vector per run and no other, ``CTRL.ENABLE`` taken; row 0 corrected with
+       the pattern, and after the table timeout row 1 uncorrectable, row 2 an address error,
+       entry 0 CORRUPT and entry 1 EMPTY, ``TABLE_UPDATES`` +1 per table timeout; then
+       0x0000_3F02, zero rows and EMPTY entries, the host's word read back, every record
+       exact
+   * - ``test-top-table_check_count``
+     - Frames of 64, 16 and 24 shots fill the table. For pixels 0, 46 and 127 the testbench
+       rewrites column 2 of the entry with one record check code bit flipped and a SECDED
+       code of its own, then adds in turn a data bit of column 0, the flipped code bit back,
+       check bit 2 of column 2, bits 3 and 9 of column 1, and ``MAX_AGE`` 0, and finally
+       restores the entry. Each case reads the four words and word 0 once more
+     - :doc:`result_store` (Word-0 checks, Table counters and events): CORRUPT on all four
+       words, ``TABLE_CHECK_ERRORS`` +1 per word-0 read and TABLE_ERROR in the cycle after
+       the answer, with a corrected bit also ``TABLE_CORRECTED`` and ECC_CORRECTED, with two
+       bits ``TABLE_UNCORRECTABLE`` only, STALE and nothing counted at ``MAX_AGE`` 0, the
+       record and nothing counted after the restore
    * - ``test-top-inject_single``
      - Frames of 64, 16 and 24 shots. One bit flipped through the macro model in each of the
        39 positions of each of the three columns, one flip per pixel, in the coarse half of
@@ -899,6 +931,21 @@ the two addresses' codes of a zero word. The Frame sequencer document says that 
 abort queue frees an entry once the first queued frame "is sent" but not whether that is
 when the frame is handed to the estimator or when its last record leaves, so
 ``test-top-abort_queue_full`` sends markers again only after every record of that frame.
+
+The Result store document does not give the order of the Hsiao columns of the table
+either. ``test-top-table_check_count`` needs a freshly computed code, so it takes the order
+of the unit testbenches (weight 3 first, then weight 5, ascending within a weight, the 41
+slice bits ahead of the 7 pixel bits) and first checks it against every stored word of the
+filled table. The test fails if a single word disagrees.
+
+``test-top-selftest_timeout`` holds answers back as :doc:`registers` (Testing the timeout)
+describes, so the abandoned request is always closed by the time of the timeout and PENDING
+is set for one cycle at most. A request still open after the timeout (PENDING held, the
+``MAINT`` registers refusing writes, a new self-test waiting, a late write stored with its
+fault, a host injection held back) cannot be reached this way and is not tested. Step 6
+begins in the cycle after the check of step 5, which the Registers document does not tie to
+a cycle of step 5's answer, so the test allows the end of a table timeout one cycle later
+than the earliest reading.
 
 The cases of :doc:`design_review` R11 and R12 for the last-good table are in
 ``test-top-sweep_stale`` (a stored bit flipped before the first sweep, reads after each wrap

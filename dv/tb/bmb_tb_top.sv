@@ -258,6 +258,7 @@ module bmb_tb_top;
   `include "bmb_top_integrity.svh"
   `include "bmb_top_recovery.svh"
   `include "bmb_top_rare_cases.svh"
+  `include "bmb_top_selftest_bound.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";

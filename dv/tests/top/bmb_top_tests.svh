@@ -1386,6 +1386,8 @@
       "peak_give_up": run_own_process(name);
       "stale_aborted": run_own_process(name);
       "abort_queue_full": run_own_process(name);
+      "selftest_timeout": run_bound(name);
+      "table_check_count": run_bound(name);
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
