@@ -523,6 +523,7 @@ package bmb_pkg;
     logic [31:0] table_updates;
     logic [31:0] table_corrected;
     logic [31:0] table_uncorrectable;
+    logic [31:0] table_check_errors;
     logic [31:0] sweeps;
     logic [31:0] sweep_marked;
   } result_stat_t;

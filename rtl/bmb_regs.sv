@@ -105,6 +105,7 @@ module bmb_regs
   localparam addr_t AddrTableUncorrectable = 16'h0148;
   localparam addr_t AddrSweeps = 16'h014C;
   localparam addr_t AddrSweepMarked = 16'h0150;
+  localparam addr_t AddrTableCheckErrors = 16'h0154;
   localparam addr_t AddrSelftestCtrl = 16'h0200;
   localparam addr_t AddrSelftestStatus = 16'h0204;
 
@@ -128,7 +129,10 @@ module bmb_regs
   localparam int unsigned StatusHaltedBit = 4;
   localparam int unsigned StatusSelftestBit = 5;
   localparam int unsigned StatusFrameLow = 16;
+  localparam int unsigned SelftestTimeoutBit = 2;
+  localparam int unsigned SelftestPendingBit = 3;
   localparam int unsigned SelftestPassLow = 8;
+  localparam int unsigned SelftestStepLow = 16;
   localparam int unsigned IrqVectorValidBit = 31;
   localparam int unsigned IrqLostBit = 8;
 
@@ -178,6 +182,10 @@ module bmb_regs
   logic                                            selftest_done;
   logic       [               5:0]                 selftest_pass;
   logic                                            selftest_event;
+  logic                                            selftest_timeout;
+  logic       [               4:0]                 selftest_step;
+  logic                                            selftest_pending;
+  logic                                            selftest_owns;
   logic                                            st_maint_valid;
   maint_req_t                                      st_maint_req;
   inject_t                                         st_inject;
@@ -198,6 +206,8 @@ module bmb_regs
   logic                                            host_lg_taken;
   logic                                            host_lg_answer;
   logic                                            st_lg_taken;
+  logic                                            st_lg_abandon;
+  logic                                            st_lg_open;
   logic                                            st_lg_answer;
 
   // APB transfer state
@@ -359,10 +369,14 @@ module bmb_regs
           AddrTableUncorrectable: read_value = result_stat_i.table_uncorrectable;
           AddrSweeps: read_value = result_stat_i.sweeps;
           AddrSweepMarked: read_value = result_stat_i.sweep_marked;
+          AddrTableCheckErrors: read_value = result_stat_i.table_check_errors;
           AddrSelftestCtrl: target = WrSelftest;
           AddrSelftestStatus: begin
             read_value = data_t'({selftest_done, selftest_busy});
+            read_value[SelftestTimeoutBit] = selftest_timeout;
+            read_value[SelftestPendingBit] = selftest_pending;
             read_value[SelftestPassLow+:6] = selftest_pass;
+            read_value[SelftestStepLow+:5] = selftest_step;
           end
           // Configuration, error log, maintenance and injection
           default: begin
@@ -524,20 +538,22 @@ module bmb_regs
   bmb_regs_port #(
       .lg_req_t(lg_req_t)
   ) u_port (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .host_valid_i     (apb_lg_valid),
-      .host_req_i       (apb_lg_req),
-      .host_taken_o     (host_lg_taken),
-      .host_answer_o    (host_lg_answer),
-      .selftest_valid_i (st_lg_valid),
-      .selftest_req_i   (st_lg_req),
-      .selftest_taken_o (st_lg_taken),
-      .selftest_answer_o(st_lg_answer),
-      .lg_req_valid_o   (lg_req_valid_o),
-      .lg_req_o         (lg_req_o),
-      .lg_req_ready_i   (lg_req_ready_i),
-      .lg_rsp_valid_i   (lg_rsp_valid_i)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .host_valid_i      (apb_lg_valid),
+      .host_req_i        (apb_lg_req),
+      .host_taken_o      (host_lg_taken),
+      .host_answer_o     (host_lg_answer),
+      .selftest_valid_i  (st_lg_valid),
+      .selftest_req_i    (st_lg_req),
+      .selftest_taken_o  (st_lg_taken),
+      .selftest_answer_o (st_lg_answer),
+      .selftest_abandon_i(st_lg_abandon),
+      .selftest_open_o   (st_lg_open),
+      .lg_req_valid_o    (lg_req_valid_o),
+      .lg_req_o          (lg_req_o),
+      .lg_req_ready_i    (lg_req_ready_i),
+      .lg_rsp_valid_i    (lg_rsp_valid_i)
   );
 
   // Configuration registers
@@ -593,7 +609,7 @@ module bmb_regs
       .idle_only_o      (maint_idle_only),
       .value_ok_o       (maint_value_ok),
       .frame_i          (seq_stat_i.frame),
-      .selftest_busy_i  (selftest_busy),
+      .selftest_busy_i  (selftest_owns),
       .maint_busy_o     (host_maint_busy),
       .maint_valid_o    (host_maint_valid),
       .maint_req_o      (host_maint_req),
@@ -601,15 +617,15 @@ module bmb_regs
       .maint_rsp_valid_i(maint_rsp_valid_i),
       .maint_rsp_i      (maint_rsp_i),
       .inject_o         (host_inject),
-      .inject_done_i    (inject_done_i && !selftest_busy),
+      .inject_done_i    (inject_done_i && !selftest_owns),
       .ecc_valid_i      (ecc_valid_i),
       .ecc_i            (ecc_i),
       .lg_inject_o      (host_lg_inject),
-      .lg_inject_done_i (lg_inject_done_i && !selftest_busy)
+      .lg_inject_done_i (lg_inject_done_i && !selftest_owns)
   );
 
   // Self-test. It takes the maintenance port once a host request has finished, and the
-  // injection controls for as long as it runs.
+  // injection controls for as long as it runs or a request it abandoned is still open.
   assign selftest_start = write_done && (target_q == WrSelftest) && pwdata_i[0];
 
   bmb_selftest #(
@@ -627,6 +643,9 @@ module bmb_regs
       .busy_o           (selftest_busy),
       .done_o           (selftest_done),
       .pass_o           (selftest_pass),
+      .timeout_o        (selftest_timeout),
+      .step_o           (selftest_step),
+      .pending_o        (selftest_pending),
       .event_o          (selftest_event),
       .maint_valid_o    (st_maint_valid),
       .maint_req_o      (st_maint_req),
@@ -640,14 +659,17 @@ module bmb_regs
       .lg_req_ready_i   (st_lg_taken),
       .lg_rsp_valid_i   (st_lg_answer),
       .lg_rsp_i         (lg_rsp_i),
+      .lg_abandon_o     (st_lg_abandon),
+      .lg_open_i        (st_lg_open),
       .lg_inject_o      (st_lg_inject),
       .lg_inject_done_i (lg_inject_done_i && selftest_busy)
   );
 
   assign maint_valid_o = host_maint_busy ? host_maint_valid : st_maint_valid;
   assign maint_req_o = host_maint_busy ? host_maint_req : st_maint_req;
-  assign inject_o = selftest_busy ? st_inject : host_inject;
-  assign lg_inject_o = selftest_busy ? st_lg_inject : host_lg_inject;
+  assign selftest_owns = selftest_busy || selftest_pending;
+  assign inject_o = selftest_owns ? st_inject : host_inject;
+  assign lg_inject_o = selftest_owns ? st_lg_inject : host_lg_inject;
 
   // Interrupts
   always_comb begin
@@ -705,6 +727,7 @@ module bmb_regs
   // The self-test never runs beside a frame or a host maintenance request
   assert property (@(posedge clk_i) disable iff (!rst_ni) selftest_busy |-> !config_ctrl.enable);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(host_maint_valid && st_maint_valid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) selftest_pending |-> !host_maint_busy);
 `endif
 
 endmodule

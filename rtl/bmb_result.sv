@@ -262,6 +262,7 @@ module bmb_result
       .writes_o        (stat_o.table_updates),
       .corrected_o     (stat_o.table_corrected),
       .uncorrectable_o (stat_o.table_uncorrectable),
+      .check_errors_o  (stat_o.table_check_errors),
       .evt_corrected_o (evt_table_corrected_o),
       .evt_error_o     (evt_table_error_o)
   );

@@ -44,6 +44,7 @@ module bmb_result_table
     output logic [31:0] writes_o,
     output logic [31:0] corrected_o,
     output logic [31:0] uncorrectable_o,
+    output logic [31:0] check_errors_o,
     output logic        evt_corrected_o,
     output logic        evt_error_o
 );
@@ -177,6 +178,11 @@ module bmb_result_table
   logic      [           31:0] writes_q;
   logic      [           31:0] corrected_q;
   logic      [           31:0] uncorrectable_q;
+  logic      [           31:0] check_errors_q;
+  logic                        bad_read;
+  logic                        bad_read_q;
+  logic                        check_error;
+  logic                        check_error_q;
   logic                        evt_corrected_q;
   logic                        evt_error_q;
 
@@ -484,12 +490,19 @@ module bmb_result_table
     end
   end
 
-  // Counters and events
+  // Counters and events. A wrong check code is not a SECDED error, so it has its own counter,
+  // but it raises the same event as an uncorrectable read.
+  assign bad_read = s2_valid_q && s2_live_q && !s2_stale_q && s2_bad_q;
+  assign check_error = s3_valid_q && (s3_kind == KindCorrupt) && !s3_bad_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       writes_q        <= '0;
       corrected_q     <= '0;
       uncorrectable_q <= '0;
+      check_errors_q  <= '0;
+      bad_read_q      <= 1'b0;
+      check_error_q   <= 1'b0;
       evt_corrected_q <= 1'b0;
       evt_error_q     <= 1'b0;
     end else begin
@@ -497,12 +510,17 @@ module bmb_result_table
         writes_q <= writes_q + 1'b1;
       end
       evt_corrected_q <= s2_valid_q && s2_live_q && !s2_stale_q && s2_corrected_q && !s2_bad_q;
-      evt_error_q     <= s2_valid_q && s2_live_q && !s2_stale_q && s2_bad_q;
+      bad_read_q      <= bad_read;
+      check_error_q   <= check_error;
+      evt_error_q     <= bad_read || check_error;
       if (evt_corrected_q) begin
         corrected_q <= corrected_q + 1'b1;
       end
-      if (evt_error_q) begin
+      if (bad_read_q) begin
         uncorrectable_q <= uncorrectable_q + 1'b1;
+      end
+      if (check_error_q) begin
+        check_errors_q <= check_errors_q + 1'b1;
       end
     end
   end
@@ -510,6 +528,7 @@ module bmb_result_table
   assign writes_o         = writes_q;
   assign corrected_o      = corrected_q;
   assign uncorrectable_o  = uncorrectable_q;
+  assign check_errors_o   = check_errors_q;
   assign evt_corrected_o  = evt_corrected_q;
   assign evt_error_o      = evt_error_q;
   assign lg_inject_done_o = inject_done_q;

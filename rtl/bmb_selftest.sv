@@ -4,6 +4,8 @@
 // record and read back, and finally the histogram words are zeroed and the two entries
 // emptied and checked. Each read is compared with its expected result, the pass bits are
 // published together with DONE at the end, and a one-cycle event goes to the interrupt queue.
+// A step that gets no answer within its bound ends the run early with a timeout, and its
+// request, if still open, keeps the port until the unit behind it is done with it.
 module bmb_selftest
   import bmb_pkg::*;
 #(
@@ -21,6 +23,9 @@ module bmb_selftest
     output logic                    busy_o,
     output logic                    done_o,
     output logic       [       5:0] pass_o,
+    output logic                    timeout_o,
+    output logic       [       4:0] step_o,
+    output logic                    pending_o,
     output logic                    event_o,
     output logic                    maint_valid_o,
     output maint_req_t              maint_req_o,
@@ -37,6 +42,8 @@ module bmb_selftest
     input  logic                    lg_req_ready_i,
     input  logic                    lg_rsp_valid_i,
     input  lg_rsp_t                 lg_rsp_i,
+    output logic                    lg_abandon_o,
+    input  logic                    lg_open_i,
     output lg_inject_t              lg_inject_o,
     input  logic                    lg_inject_done_i
 );
@@ -44,6 +51,8 @@ module bmb_selftest
   localparam int unsigned Steps = 20;
   localparam int unsigned StepBits = $clog2(Steps);
   localparam int unsigned PassBits = 6;
+  localparam int unsigned BoundBits = 13;
+  localparam int unsigned Bound = 1 << BoundBits;
 
   // Pass bits of SELFTEST_STATUS, from bit 8 on
   localparam int unsigned PassCorrected = 0;
@@ -117,32 +126,33 @@ module bmb_selftest
     StDone
   } state_e;
 
-  // Steps, each row: operation, row or pixel, fault, zero data, old record, expected, pass bit
+  // Steps, each row: operation, row or pixel, fault, zero data, old record, expected, and
+  // the pass bit of the check the step belongs to
   function automatic step_t step_of(logic [StepBits-1:0] index);
     step_t entry;
     entry = '{OpHistWrite, 2'd0, FaultNone, 1'b0, 1'b0, ExpectNothing, 3'd0};
     unique case (index)
       // Histogram faults
-      5'd0: entry = '{OpHistWrite, 2'd0, FaultSingle, 1'b0, 1'b0, ExpectNothing, 3'd0};
+      5'd0: entry = '{OpHistWrite, 2'd0, FaultSingle, 1'b0, 1'b0, ExpectNothing, 3'(PassCorrected)};
       5'd1: entry = '{OpHistRead, 2'd0, FaultNone, 1'b0, 1'b0, ExpectCorrected, 3'(PassCorrected)};
-      5'd2: entry = '{OpHistWrite, 2'd1, FaultDouble, 1'b0, 1'b0, ExpectNothing, 3'd0};
+      5'd2: entry = '{OpHistWrite, 2'd1, FaultDouble, 1'b0, 1'b0, ExpectNothing, 3'(PassDouble)};
       5'd3: entry = '{OpHistRead, 2'd1, FaultNone, 1'b0, 1'b0, ExpectDouble, 3'(PassDouble)};
-      5'd4: entry = '{OpHistWrite, 2'd2, FaultFold, 1'b0, 1'b0, ExpectNothing, 3'd0};
+      5'd4: entry = '{OpHistWrite, 2'd2, FaultFold, 1'b0, 1'b0, ExpectNothing, 3'(PassAddress)};
       5'd5: entry = '{OpHistRead, 2'd2, FaultNone, 1'b0, 1'b0, ExpectAddress, 3'(PassAddress)};
       // Table faults
-      5'd6: entry = '{OpLgWrite, 2'd0, FaultDouble, 1'b0, 1'b0, ExpectNothing, 3'd0};
+      5'd6: entry = '{OpLgWrite, 2'd0, FaultDouble, 1'b0, 1'b0, ExpectNothing, 3'(PassCorrupt)};
       5'd7: entry = '{OpLgRead, 2'd0, FaultNone, 1'b0, 1'b0, ExpectCorrupt, 3'(PassCorrupt)};
-      5'd8: entry = '{OpLgWrite, 2'd1, FaultNone, 1'b0, 1'b1, ExpectNothing, 3'd0};
+      5'd8: entry = '{OpLgWrite, 2'd1, FaultNone, 1'b0, 1'b1, ExpectNothing, 3'(PassStale)};
       5'd9: entry = '{OpLgRead, 2'd1, FaultNone, 1'b0, 1'b0, ExpectStale, 3'(PassStale)};
       // Clean up and check
-      5'd10: entry = '{OpHistWrite, 2'd0, FaultNone, 1'b1, 1'b0, ExpectNothing, 3'd0};
-      5'd11: entry = '{OpHistWrite, 2'd1, FaultNone, 1'b1, 1'b0, ExpectNothing, 3'd0};
-      5'd12: entry = '{OpHistWrite, 2'd2, FaultNone, 1'b1, 1'b0, ExpectNothing, 3'd0};
+      5'd10: entry = '{OpHistWrite, 2'd0, FaultNone, 1'b1, 1'b0, ExpectNothing, 3'(PassCleared)};
+      5'd11: entry = '{OpHistWrite, 2'd1, FaultNone, 1'b1, 1'b0, ExpectNothing, 3'(PassCleared)};
+      5'd12: entry = '{OpHistWrite, 2'd2, FaultNone, 1'b1, 1'b0, ExpectNothing, 3'(PassCleared)};
       5'd13: entry = '{OpHistRead, 2'd0, FaultNone, 1'b1, 1'b0, ExpectClean, 3'(PassCleared)};
       5'd14: entry = '{OpHistRead, 2'd1, FaultNone, 1'b1, 1'b0, ExpectClean, 3'(PassCleared)};
       5'd15: entry = '{OpHistRead, 2'd2, FaultNone, 1'b1, 1'b0, ExpectClean, 3'(PassCleared)};
-      5'd16: entry = '{OpLgInvalidate, 2'd0, FaultNone, 1'b0, 1'b0, ExpectNothing, 3'd0};
-      5'd17: entry = '{OpLgInvalidate, 2'd1, FaultNone, 1'b0, 1'b0, ExpectNothing, 3'd0};
+      5'd16: entry = '{OpLgInvalidate, 2'd0, FaultNone, 1'b0, 1'b0, ExpectNothing, 3'(PassCleared)};
+      5'd17: entry = '{OpLgInvalidate, 2'd1, FaultNone, 1'b0, 1'b0, ExpectNothing, 3'(PassCleared)};
       5'd18: entry = '{OpLgRead, 2'd0, FaultNone, 1'b0, 1'b0, ExpectEmpty, 3'(PassCleared)};
       5'd19: entry = '{OpLgRead, 2'd1, FaultNone, 1'b0, 1'b0, ExpectEmpty, 3'(PassCleared)};
       default: ;
@@ -156,9 +166,20 @@ module bmb_selftest
   logic                         last_step;
   logic                         hist_op;
   logic    [      PassBits-1:0] ok_q;
+  logic    [      PassBits-1:0] ran_q;
   logic    [      PassBits-1:0] pass_q;
   logic                         done_q;
   logic                         event_q;
+
+  // Step bound and the request left open by a timeout
+  logic    [     BoundBits-1:0] wait_q;
+  logic                         waiting;
+  logic                         complete;
+  logic                         timeout;
+  logic                         taken;
+  logic                         timeout_q;
+  logic                         maint_hold_q;
+  logic                         pending;
 
   // Request and injection held for the current step
   logic                         inject_arm_q;
@@ -196,6 +217,13 @@ module bmb_selftest
   assign port_rsp      = hist_op ? maint_rsp_valid_i : lg_rsp_valid_i;
   assign inject_wanted = step.fault != FaultNone;
   assign inject_done   = hist_op ? inject_done_i : lg_inject_done_i;
+
+  // A step that has not completed in its last cycle is abandoned in that cycle
+  assign waiting       = state_q inside {StHost, StPrepare, StCheckCode, StIssue, StWait};
+  assign complete      = (state_q == StWait) && rsp_seen_q && (!inject_wanted || inject_seen_q);
+  assign timeout       = waiting && (&wait_q) && !complete;
+  assign taken         = (state_q == StWait) || ((state_q == StIssue) && port_ready);
+  assign pending       = maint_hold_q || lg_open_i;
 
   // Expected results
   always_comb begin
@@ -239,9 +267,13 @@ module bmb_selftest
       state_q             <= StIdle;
       step_q              <= '0;
       ok_q                <= '0;
+      ran_q               <= '0;
       pass_q              <= '0;
       done_q              <= 1'b0;
       event_q             <= 1'b0;
+      wait_q              <= '0;
+      timeout_q           <= 1'b0;
+      maint_hold_q        <= 1'b0;
       inject_arm_q        <= 1'b0;
       inject_fault_q      <= FaultNone;
       inject_row_q        <= '0;
@@ -256,26 +288,32 @@ module bmb_selftest
       lg_word_q           <= '0;
     end else begin
       event_q <= 1'b0;
+      if (waiting) begin
+        wait_q <= wait_q + 1'b1;
+      end
 
       unique case (state_q)
         StIdle: begin
           if (start_i) begin
-            step_q  <= '0;
-            ok_q    <= '1;
-            pass_q  <= '0;
-            done_q  <= 1'b0;
-            state_q <= StHost;
+            step_q    <= '0;
+            ok_q      <= '1;
+            ran_q     <= '0;
+            pass_q    <= '0;
+            done_q    <= 1'b0;
+            timeout_q <= 1'b0;
+            state_q   <= StHost;
           end
         end
 
-        // A maintenance request of the host may still be open
+        // A maintenance request of the host, or one left open by a timeout, may still be open
         StHost: begin
-          if (!host_maint_busy_i) begin
+          if (!host_maint_busy_i && !pending) begin
             state_q <= StPrepare;
           end
         end
 
         StPrepare: begin
+          ran_q[step.pass_bit] <= 1'b1;
           inject_seen_q <= 1'b0;
           rsp_seen_q <= 1'b0;
           inject_fault_q <= step.fault;
@@ -307,12 +345,13 @@ module bmb_selftest
         end
 
         StWait: begin
-          if (rsp_seen_q && (!inject_wanted || inject_seen_q)) begin
+          if (complete) begin
             state_q <= StCheck;
           end
         end
 
         StCheck: begin
+          wait_q          <= '0;
           inject_arm_q    <= 1'b0;
           lg_inject_arm_q <= 1'b0;
           if (!step_ok) begin
@@ -327,7 +366,8 @@ module bmb_selftest
         end
 
         StDone: begin
-          pass_q  <= ok_q;
+          wait_q  <= '0;
+          pass_q  <= ok_q & ran_q;
           done_q  <= 1'b1;
           event_q <= 1'b1;
           state_q <= StIdle;
@@ -336,9 +376,27 @@ module bmb_selftest
         default: state_q <= StIdle;
       endcase
 
+      // Timeout. A maintenance request the accumulator has taken keeps the port until the
+      // accumulator is ready again, which it is in the cycle of its response. The table port
+      // keeps an open table request itself. Both injections stay armed meanwhile, so a late
+      // write gets the fault of its step.
+      if (maint_hold_q && maint_ready_i) begin
+        maint_hold_q <= 1'b0;
+      end
+      if (timeout) begin
+        ok_q[step.pass_bit] <= 1'b0;
+        timeout_q <= 1'b1;
+        maint_hold_q <= hist_op && taken && !rsp_seen_q;
+        state_q <= StDone;
+      end
+      if ((state_q inside {StIdle, StDone}) && !pending) begin
+        inject_arm_q    <= 1'b0;
+        lg_inject_arm_q <= 1'b0;
+      end
+
       // Responses and injection reports of the current step. A table response may come in
       // the cycle its request is taken.
-      if ((state_q == StIssue && port_ready) || state_q == StWait) begin
+      if (taken && !timeout) begin
         if (port_rsp) begin
           rsp_seen_q <= 1'b1;
           if (hist_op) begin
@@ -351,7 +409,7 @@ module bmb_selftest
           end
         end
       end
-      if (state_q inside {StIssue, StWait} && inject_done) begin
+      if (state_q inside {StIssue, StWait} && inject_done && !timeout) begin
         inject_seen_q <= 1'b1;
       end
     end
@@ -360,7 +418,11 @@ module bmb_selftest
   assign busy_o = state_q != StIdle;
   assign done_o = done_q;
   assign pass_o = pass_q;
+  assign timeout_o = done_q && timeout_q;
+  assign step_o = (done_q && timeout_q) ? step_q : '0;
+  assign pending_o = pending;
   assign event_o = event_q;
+  assign lg_abandon_o = timeout;
 
   // Maintenance requests and histogram injection
   assign maint_valid_o = (state_q == StIssue) && hist_op;
@@ -414,11 +476,11 @@ module bmb_selftest
   // Assertions
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      maint_valid_o && !maint_ready_i |=> maint_valid_o && $stable(
+      maint_valid_o && !maint_ready_i && !timeout |=> maint_valid_o && $stable(
       maint_req_o
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lg_req_valid_o && !lg_req_ready_i |=> lg_req_valid_o && $stable(
+      lg_req_valid_o && !lg_req_ready_i && !timeout |=> lg_req_valid_o && $stable(
       lg_req_o
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(maint_valid_o && lg_req_valid_o));
@@ -426,6 +488,44 @@ module bmb_selftest
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(inject_o.arm && lg_inject_o.arm));
   assert property (@(posedge clk_i) disable iff (!rst_ni) event_o |-> done_o && !busy_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(step_q) < Steps);
+
+  // Bound, counted apart from the step counter
+  int unsigned step_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_cycles_q <= 0;
+    end else if ((state_q == StIdle) || (state_q == StCheck)) begin
+      step_cycles_q <= 0;
+    end else if (state_q != StDone) begin
+      step_cycles_q <= step_cycles_q + 1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) waiting |-> step_cycles_q < Bound);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !busy_o |-> wait_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      waiting && step_cycles_q == Bound - 1 && !complete |-> timeout);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      timeout |=> state_q == StDone && !maint_valid_o && !lg_req_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) timeout_o |-> done_o && !busy_o);
+
+  // No answer is taken once its step has ended, and no request goes out while one is open
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      maint_hold_q && maint_rsp_valid_i |=> !rsp_seen_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q inside {StIdle, StHost, StDone} |=> $stable(
+      {rsp_seen_q, inject_seen_q, rsp_data_q, lg_word_q}
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pending |-> !maint_valid_o && !lg_req_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StPrepare |-> !pending && !host_maint_busy_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) timeout |=> $stable(
+      {rsp_seen_q, inject_seen_q}
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !busy_o && !pending |=> !inject_arm_q && !lg_inject_arm_q);
 `endif
 
 endmodule
