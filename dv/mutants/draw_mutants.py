@@ -16,6 +16,11 @@ b"bamberg-tcspc mutants %d" for 0, 1, 2 ... laid end to end (enough for shuf to 
 FILE=TARGET names the make target that should kill the file's mutants; without it the
 target is test-<unit>, the unit being the file name's first word after bmb_
 (rtl/bmb_accum_bank.sv -> test-accum).
+
+--since REV draws only from lines that `git diff -w REV` shows as added or changed in the
+working tree, so new logic can get rows of its own without drawing from the rest of a file:
+
+  draw_mutants.py --count 3 --since 3d263a2 rtl/bmb_selftest.sv=test-top-selftest
 """
 
 import argparse
@@ -222,6 +227,18 @@ def shuffled(items, seed):
     return [items[int(i)] for i in order]
 
 
+def changed_lines(path, rev):
+    """Line numbers of path that git diff rev marks as added or changed, whitespace aside."""
+    diff = subprocess.run(["git", "diff", "-w", "-U0", rev, "--", path], check=True,
+                          capture_output=True, text=True).stdout
+    numbers = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start = int(hunk.group(1))
+        length = 1 if hunk.group(2) is None else int(hunk.group(2))
+        numbers.update(range(start, start + length))
+    return numbers
+
+
 def line_fault(path, text):
     """The fault a line gets, ((operator, new text), category); repeatable per file and line."""
     code = strip_comment(text).rstrip()
@@ -240,6 +257,8 @@ def main():
     parser.add_argument("--seed", default=DEFAULT_SEED, help="committed random source for shuf")
     parser.add_argument("--target", help="target for files named without =TARGET")
     parser.add_argument("--dry-run", action="store_true", help="print the rows, append nothing")
+    parser.add_argument("--since", metavar="REV",
+                        help="draw only lines added or changed since this git revision")
     parser.add_argument("--category", choices=["control", "data"],
                         help="draw only lines whose fault falls in this category")
     parser.add_argument("files", nargs="+", metavar="FILE[=TARGET]")
@@ -256,8 +275,11 @@ def main():
         target = target or args.target or default_target(path)
         if not os.path.exists(path):
             sys.exit(f"draw_mutants: no file {path}")
+        changed = changed_lines(path, args.since) if args.since else None
         for number, text in candidate_lines(path):
             if (path, str(number)) in taken or (path, text) in taken:
+                continue
+            if changed is not None and number not in changed:
                 continue
             if args.category and line_fault(path, text)[1] != args.category:
                 continue
