@@ -514,18 +514,28 @@ as ``make test-top-peak_give_up`` forces the scan channel. The block has no swit
 
    * - Signal in ``bmb_tcspc``
      - From, to
-     - Held at 0 during a self-test
+     - Held at 0 from GO on
    * - ``maint_rsp_valid``
      - ``u_accum`` to ``u_regs``
-     - The answers of maintenance steps (0 to 5, 10 to 15) are lost. Step 0 times out and the
-       self-test reads 0x0000_0006.
+     - Step 0 times out and the self-test reads 0x0000_0006.
    * - ``lg_rsp_valid``
      - ``u_result`` to ``u_regs``
-     - The answers of table steps (6 to 9, 16 to 19) are lost. Step 6 times out and the
-       self-test reads 0x0006_0706.
+     - Steps 0 to 5 pass, step 6 (a table write) times out and the self-test reads
+       0x0006_0706 once PENDING has cleared (0x0006_070E before).
 
-A forced answer is lost rather than delayed, because the accumulator and the result store
-close the request on their side as usual, so the port is released one cycle after the
-timeout. While ``lg_rsp_valid`` is forced, ``LG`` reads by the host get no answer either.
-After the force is released the block must work as before: a host maintenance request and
-an ``LG`` read are answered, and the next self-test passes.
+Whether a force also reaches the unit that drives the signal depends on how the simulator
+flattens the hierarchy (Verilator does when it inlines the unit), and the outcome differs:
+
+* The accumulator never reads its own ``maint_rsp_valid``. The answer is lost, the
+  accumulator is ready again, and PENDING is set for one cycle.
+* The result store ends a request on its own ``lg_rsp_valid``. If the force reaches it, the
+  write of step 6 keeps its answer asserted, ``lg_req_ready`` stays low and PENDING stays set
+  until the force is released. The answer then arrives late and must be dropped. If the
+  force does not reach it, the answer is lost and PENDING is set for one cycle.
+
+A word-0 read answers with a one-cycle pulse, so a force that reaches the result store during
+such an answer leaves it waiting for good, and its ``LG`` reads and table requests are not
+served until reset. A test therefore holds ``lg_rsp_valid`` only from GO until after the
+timeout of step 6, and makes no ``LG`` read meanwhile. After the force is released the block
+must work as before: a host maintenance request and an ``LG`` read are answered, and the next
+self-test passes.
