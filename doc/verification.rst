@@ -922,7 +922,9 @@ line of the RTL (a flipped constant, a dropped reset, ``&&`` for ``||`` and so o
 the test that exercises that line. ``make mutants`` applies every row to its own copy of
 ``rtl/`` under ``build/mutants/<id>/`` and never touches the product RTL. Rows are drawn by
 ``dv/mutants/draw_mutants.py`` from a committed random source and are only appended. A row
-leaves the table only when it no longer builds or its line is gone.
+leaves the table only when it no longer builds or its line is gone. With ``--since <commit>``
+the script draws only from lines changed since that commit (whitespace aside), which is how
+new logic gets rows of its own, for example M0031 to M0033 on the self-test timeout.
 
 For every row the runner elaborates the copy in slang, compiles it once through the
 ``build-<name>`` target of the row's test and then runs that one test. A row may name
