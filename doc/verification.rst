@@ -454,22 +454,28 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        every pass bit, the SELF_TEST event and vector, entries 0 and 1 EMPTY and every other
        entry as the model holds it (:doc:`interface`, Self-test)
    * - ``test-top-selftest_timeout``
-     - On the idle block after reset, two self-tests with the table answers held back
-       (``lg_rsp_valid`` forced low inside the block), then the force released, rows 0 to
-       2 and entries 0 and 1 read, a self-test, a host maintenance write and read of bank 0
-       row 0 and two frames. Then the same with the maintenance answers held back
-       (``maint_rsp_valid``), after which rows 0 to 2 are read. Of each pair of held-back
-       runs, the first reads ``SELFTEST_STATUS`` in the cycle before the earliest end and
-       the second in the latest first cycle of the end. ``CTRL.ENABLE`` is written after
-       each pair
-     - :doc:`registers` (Step bound and timeout, Late answers): BUSY until the second cycle
-       after the step's 8,192nd, then 0x0006_0706 (step 6) and 0x0000_0006 (step 0), held
-       until the next GO, ``STATUS.IDLE`` back, no request left on either port, one
-       SELF_TEST vector per run and no other, ``CTRL.ENABLE`` taken; row 0 corrected with
-       the pattern, and after the table timeout row 1 uncorrectable, row 2 an address error,
-       entry 0 CORRUPT and entry 1 EMPTY, ``TABLE_UPDATES`` +1 per table timeout; then
-       0x0000_3F02, zero rows and EMPTY entries, the host's word read back, every record
-       exact
+     - On the idle block after reset, a self-test with the table answers held back
+       (``lg_rsp_valid`` forced low inside the block from GO on). While PENDING is still
+       set: ``MAINT`` writes, ``CTRL.ENABLE`` written and cleared, ``LG_INJECT`` armed for
+       pixel 100. Then the force released, rows 0 to 2 and entries 0 and 1 read, a second
+       held-back self-test, GO of a third while PENDING is set, the force released 1,000
+       cycles later, a host maintenance write and read of bank 0 row 0 and two frames. Then
+       two self-tests with the maintenance answers held back (``maint_rsp_valid``), rows 0 to
+       2 read, a self-test, a host request, step 0's answer given in its cycle 8,191 and in
+       its cycle 8,192, and two frames. Of each pair of held-back runs, the first reads
+       ``SELFTEST_STATUS`` in the cycle before the earliest end and the second in the
+       latest first cycle of the end
+     - :doc:`registers` (Step bound and timeout, Late answers, Testing the timeout): BUSY
+       until the second cycle after the step's 8,192nd, then 0x0006_0706 (step 6, with
+       PENDING 0x0006_070E until the release) and 0x0000_0006 (step 0), held until the next
+       GO, ``STATUS.IDLE`` back, one SELF_TEST vector per run and no other; ``MAINT``
+       writes refused and ``CTRL.ENABLE`` taken while PENDING is set, the armed injection
+       kept until a frame writes pixel 100; row 0 corrected with the pattern, after the table
+       timeout row 1 uncorrectable, row 2 an address error, entry 0 CORRUPT and entry 1
+       EMPTY, ``TABLE_UPDATES`` +1 per table timeout; the self-test started while PENDING
+       is set waits and passes; 0x0000_3F02 after every release, zero rows and EMPTY
+       entries, the host's word read back; an answer in cycle 8,191 passes and one in cycle
+       8,192 times out; every record exact
    * - ``test-top-table_check_count``
      - Frames of 64, 16 and 24 shots fill the table. For pixels 0, 46 and 127 the testbench
        rewrites column 2 of the entry with one record check code bit flipped and a SECDED
@@ -939,13 +945,17 @@ slice bits ahead of the 7 pixel bits) and first checks it against every stored w
 filled table. The test fails if a single word disagrees.
 
 ``test-top-selftest_timeout`` holds answers back as :doc:`registers` (Testing the timeout)
-describes, so the abandoned request is always closed by the time of the timeout and PENDING
-is set for one cycle at most. A request still open after the timeout (PENDING held, the
-``MAINT`` registers refusing writes, a new self-test waiting, a late write stored with its
-fault, a host injection held back) cannot be reached this way and is not tested. Step 6
-begins in the cycle after the check of step 5, which the Registers document does not tie to
-a cycle of step 5's answer, so the test allows the end of a table timeout one cycle later
-than the earliest reading.
+describes. In our simulator the force on ``lg_rsp_valid`` also holds the result store, so
+the write of step 6 stays open until the release, and the result store's own assertion
+``a_read_bound`` fires 300 cycles into it. The test therefore turns the design's assertions
+off from that force to its release (Verilator's ``$assertoff`` takes no scope, so all of
+them). The maintenance force never reaches the accumulator, so there the abandoned request
+is closed at the timeout, and a maintenance request still open after a timeout is not
+tested. Step 6 begins in the cycle after the check of step 5, which the Registers document
+does not tie to a cycle of step 5's answer, so the test allows the end of a table timeout
+one cycle later than the earliest reading. An answer given in the last cycle of the bound is
+driven by forcing ``maint_rsp_valid`` high for that one cycle, which the accumulator never
+reads.
 
 The cases of :doc:`design_review` R11 and R12 for the last-good table are in
 ``test-top-sweep_stale`` (a stored bit flipped before the first sweep, reads after each wrap
