@@ -909,7 +909,7 @@
   endtask
 
   task automatic check_slverr();
-    bit [ApbAddrBits-1:0] holes[$] = '{16'h034, 16'h054, 16'h0B0, 16'h154, 16'h1F4, 16'h208,
+    bit [ApbAddrBits-1:0] holes[$] = '{16'h034, 16'h054, 16'h0B0, 16'h158, 16'h1F4, 16'h208,
                                        16'h220, 16'h0FFC, 16'h2C00, 16'h3400, 16'h3800,
                                        16'hFFFC};
     foreach (holes[index]) begin
