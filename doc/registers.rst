@@ -250,7 +250,8 @@ Maintenance
 
 The maintenance registers give raw access to one accumulator word, through the port
 described in :doc:`accumulator`. They can be written only while ``STATUS.IDLE`` is high and
-``MAINT_STATUS.BUSY`` is low, so never while the self-test runs, which uses the same port.
+``MAINT_STATUS.BUSY`` is low, so never while the self-test runs, which uses the same port,
+and never while ``SELFTEST_STATUS.PENDING`` is set after a self-test timeout.
 A request that is still open when the self-test starts is finished first. A request is
 started by writing ``MAINT_CTRL`` with GO set, and WRITE and RAW select the operation. The
 request is held until the accumulator takes it, and ``MAINT_STATUS.BUSY`` stays set until
