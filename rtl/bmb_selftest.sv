@@ -526,6 +526,9 @@ module bmb_selftest
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !busy_o && !pending |=> !inject_arm_q && !lg_inject_arm_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending |=> !pending || $stable(
+      {inject_arm_q, lg_inject_arm_q}
+  ));
 `endif
 
 endmodule
