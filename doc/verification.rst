@@ -462,7 +462,7 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        cycles later, a host maintenance write and read of bank 0 row 0 and two frames. Then
        two self-tests with the maintenance answers held back (``maint_rsp_valid``), rows 0 to
        2 read, a self-test, a host request, step 0's answer given in its cycle 8,191 and in
-       its cycle 8,192, and two frames. Of each pair of held-back runs, the first reads
+       its cycle 8,192, a self-test and two frames. Of each pair of held-back runs, the first reads
        ``SELFTEST_STATUS`` in the cycle before the earliest end and the second in the
        latest first cycle of the end
      - :doc:`registers` (Step bound and timeout, Late answers, Testing the timeout): BUSY
@@ -643,12 +643,16 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
      - windows at the specified bases in both frames (6368/6496, 0/128, 16128/16256); ranges
        120,510 and 122,914 mm for targets at 120,517 and 122,915 mm, 596 and 2,994 mm for
        600 and 2,998 mm, 303,984 and 306,384 mm for 303,990 and 306,388 mm (frame 0);
-       the 6 two-return records within 0.482 mm of the model, one of them only on the retry
-       with the background moved by one step
+       the 6 two-return records within 0.513 mm of the model; of all 255 pixels compared, 2
+       (4 returns) passed only on the retry with the background moved by one step, worst
+       0.476 mm against the moved model, and 253 share every decision with the unmoved
+       model, worst 0.515 mm against it
      - within 2 mm
    * - ``test-top-model``
-     - 280 single-target pixels, worst range error 0.536 mm; 111 of them passed only on the
-       retry with the background moved by one step, all for a confidence one step apart
+     - 290 single-target pixels, worst range error 0.544 mm; 114 pixels (114 returns) passed
+       only on the retry with the background moved by one step, all for a confidence one
+       step apart, worst 0.541 mm against the moved model; the other 176 share every
+       decision with the unmoved model, worst 0.544 mm against it
      - within 2 mm
    * - ``test-top-registers``
      - event to ``irq_o`` 5 cycles, IRQ_VECTOR setup phase to ``irq_o`` low 2 cycles; 56
@@ -816,6 +820,22 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        records; after the three markers ``STATUS`` 0x00040002 and ``FRAMES`` 5; records in
        the order of frames 0 to 5, 512 with cause sequence, 256 exact; ``FRAMES`` 6
      - no frame started with the queue full, no record lost
+   * - ``test-top-selftest_timeout``
+     - table step: BUSY one cycle before the earliest end (8,242 cycles after BUSY rose),
+       0x0006_070E at the latest end (8,248, step 5 answered 49 cycles after BUSY rose and
+       step 6 sent its request 6 cycles later), PENDING held until the release and
+       0x0006_0706 after it, ``MAINT`` writes refused and ``CTRL.ENABLE`` taken meanwhile,
+       the self-test started while PENDING was set 0x0000_3F02; maintenance step: 0x0000_0009
+       (BUSY and PENDING) 8,192 cycles after BUSY rose and 0x0000_0006 one cycle later; an
+       answer in cycle 8,191 gives 0x0000_3F02 and one in cycle 8,192 0x0000_0006; 768
+       records exact
+     - as specified
+   * - ``test-top-table_check_count``
+     - 384 stored slices all agreeing with the testbench's code; 3 pixels with 6 cases each,
+       every case read as expected (15 CORRUPT and 3 STALE), 30 TABLE_ERROR pulses, each one
+       for a CORRUPT word-0 read, those of a wrong check code one cycle after the answer;
+       each restored entry read as its record with no counter moved
+     - as specified
 
 Run time
 ~~~~~~~~
@@ -849,6 +869,10 @@ to 150 s each, about 24 min of CPU time together, most of it the eight
 16 s, 14 s and 13 s of wall time, for 262,230, 376,914, 292,479 and 312,920 cycles, and
 ``test-top-smoke`` took 20 s beside them. ``make build-top-0 NPROC=2`` with them took 13 to
 17 min of wall time on the busy machine. Seeds 2 and 3 pass as well.
+
+``test-top-selftest_timeout`` and ``test-top-table_check_count`` took 70 s and 25 s of wall
+time side by side on the shared machine, for 816,989 and 266,922 cycles. The first spends
+most of it in its four frames and in the six self-tests that wait about 8,192 cycles each.
 
 Cover points
 ------------
@@ -952,8 +976,10 @@ off from that force to its release (Verilator's ``$assertoff`` takes no scope, s
 them). The maintenance force never reaches the accumulator, so there the abandoned request
 is closed at the timeout, and a maintenance request still open after a timeout is not
 tested. Step 6 begins in the cycle after the check of step 5, which the Registers document
-does not tie to a cycle of step 5's answer, so the test allows the end of a table timeout
-one cycle later than the earliest reading. An answer given in the last cycle of the bound is
+does not tie to a cycle of step 5's answer. So the test expects BUSY up to the cycle before
+the earliest end that step 5's answer allows, and the final status from the latest end
+that the request of step 6 allows, because a step begins no later than its request. An
+answer given in the last cycle of the bound is
 driven by forcing ``maint_rsp_valid`` high for that one cycle, which the accumulator never
 reads.
 
