@@ -870,7 +870,7 @@ to 150 s each, about 24 min of CPU time together, most of it the eight
 ``test-top-smoke`` took 20 s beside them. ``make build-top-0 NPROC=2`` with them took 13 to
 17 min of wall time on the busy machine. Seeds 2 and 3 pass as well.
 
-``test-top-selftest_timeout`` and ``test-top-table_check_count`` took 70 s and 25 s of wall
+``test-top-selftest_timeout`` and ``test-top-table_check_count`` took 55 s and 16 s of wall
 time side by side on the shared machine, for 816,989 and 266,922 cycles. The first spends
 most of it in its four frames and in the six self-tests that wait about 8,192 cycles each.
 
