@@ -189,7 +189,11 @@ The double-precision model ``dv/model/bmb_fine_model.py`` bounds the accuracy. T
 test writes every record, with its context and fine counts, in the fine estimator's
 case-file format, and ``bmb_top_model_check.py`` compares the single-target pixels with the
 model by the rules of :doc:`fine` (Comparison), the retry with the background moved by one
-Q.8 step included.
+Q.8 step included. As in the fine estimator's own comparison, it counts the pixels and
+returns that pass only on that retry, and it takes the range error against the unmoved model
+on every pixel whose decisions agree with it (returns, merged flags, confidence, intensity
+within 1 and walk index). Above 2 mm that error fails the test, so the retry cannot hide a
+range error.
 
 Checkers
 --------
@@ -467,6 +471,40 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
      - PSLVERR on the three refused starts and on the enable, ``SELFTEST_STATUS`` DONE with
        every pass bit, the SELF_TEST event and vector, entries 0 and 1 EMPTY and every other
        entry as the model holds it (:doc:`interface`, Self-test)
+   * - ``test-top-selftest_timeout``
+     - On the idle block after reset, a self-test with the table answers held back
+       (``lg_rsp_valid`` forced low inside the block from GO on). While PENDING is still
+       set: ``MAINT`` writes, ``CTRL.ENABLE`` written and cleared, ``LG_INJECT`` armed for
+       pixel 100. Then the force released, rows 0 to 2 and entries 0 and 1 read, a second
+       held-back self-test, GO of a third while PENDING is set, the force released 1,000
+       cycles later, a host maintenance write and read of bank 0 row 0 and two frames. Then
+       two self-tests with the maintenance answers held back (``maint_rsp_valid``), rows 0 to
+       2 read, a self-test, a host request, step 0's answer given in its cycle 8,191 and in
+       its cycle 8,192, a self-test and two frames. Of each pair of held-back runs, the first reads
+       ``SELFTEST_STATUS`` in the cycle before the earliest end and the second in the
+       latest first cycle of the end
+     - :doc:`registers` (Step bound and timeout, Late answers, Testing the timeout): BUSY
+       until the second cycle after the step's 8,192nd, then 0x0006_0706 (step 6, with
+       PENDING 0x0006_070E until the release) and 0x0000_0006 (step 0), held until the next
+       GO, ``STATUS.IDLE`` back, one SELF_TEST vector per run and no other; ``MAINT``
+       writes refused and ``CTRL.ENABLE`` taken while PENDING is set, the armed injection
+       kept until a frame writes pixel 100; row 0 corrected with the pattern, after the table
+       timeout row 1 uncorrectable, row 2 an address error, entry 0 CORRUPT and entry 1
+       EMPTY, ``TABLE_UPDATES`` +1 per table timeout; the self-test started while PENDING
+       is set waits and passes; 0x0000_3F02 after every release, zero rows and EMPTY
+       entries, the host's word read back; an answer in cycle 8,191 passes and one in cycle
+       8,192 times out; every record exact
+   * - ``test-top-table_check_count``
+     - Frames of 64, 16 and 24 shots fill the table. For pixels 0, 46 and 127 the testbench
+       rewrites column 2 of the entry with one record check code bit flipped and a SECDED
+       code of its own, then adds in turn a data bit of column 0, the flipped code bit back,
+       check bit 2 of column 2, bits 3 and 9 of column 1, and ``MAX_AGE`` 0, and finally
+       restores the entry. Each case reads the four words and word 0 once more
+     - :doc:`result_store` (Word-0 checks, Table counters and events): CORRUPT on all four
+       words, ``TABLE_CHECK_ERRORS`` +1 per word-0 read and TABLE_ERROR in the cycle after
+       the answer, with a corrected bit also ``TABLE_CORRECTED`` and ECC_CORRECTED, with two
+       bits ``TABLE_UNCORRECTABLE`` only, STALE and nothing counted at ``MAX_AGE`` 0, the
+       record and nothing counted after the restore
    * - ``test-top-inject_single``
      - Frames of 64, 16 and 24 shots. One bit flipped through the macro model in each of the
        39 positions of each of the three columns, one flip per pixel, in the coarse half of
@@ -716,12 +754,16 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
      - windows at the specified bases in both frames (6368/6496, 0/128, 16128/16256); ranges
        120,510 and 122,914 mm for targets at 120,517 and 122,915 mm, 596 and 2,994 mm for
        600 and 2,998 mm, 303,984 and 306,384 mm for 303,990 and 306,388 mm (frame 0);
-       the 6 two-return records within 0.482 mm of the model, one of them only on the retry
-       with the background moved by one step
+       the 6 two-return records within 0.513 mm of the model; of all 255 pixels compared, 2
+       (4 returns) passed only on the retry with the background moved by one step, worst
+       0.476 mm against the moved model, and 253 share every decision with the unmoved
+       model, worst 0.515 mm against it
      - within 2 mm
    * - ``test-top-model``
-     - 280 single-target pixels, worst range error 0.536 mm; 111 of them passed only on the
-       retry with the background moved by one step, all for a confidence one step apart
+     - 290 single-target pixels, worst range error 0.544 mm; 114 pixels (114 returns) passed
+       only on the retry with the background moved by one step, all for a confidence one
+       step apart, worst 0.541 mm against the moved model; the other 176 share every
+       decision with the unmoved model, worst 0.544 mm against it
      - within 2 mm
    * - ``test-top-registers``
      - event to ``irq_o`` 5 cycles, IRQ_VECTOR setup phase to ``irq_o`` low 2 cycles; 56
@@ -936,6 +978,21 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        read CORRUPT with ``TABLE_UNCORRECTABLE`` +2, bit 52 reads exact and counts nowhere;
        ``SELFTEST_STATUS`` 0x3F02 with an arm held both times; every next record clean;
        ``TABLE_CORRECTED`` 8 and ``TABLE_UNCORRECTABLE`` 10 at the end
+   * - ``test-top-selftest_timeout``
+     - table step: BUSY one cycle before the earliest end (8,242 cycles after BUSY rose),
+       0x0006_070E at the latest end (8,248, step 5 answered 49 cycles after BUSY rose and
+       step 6 sent its request 6 cycles later), PENDING held until the release and
+       0x0006_0706 after it, ``MAINT`` writes refused and ``CTRL.ENABLE`` taken meanwhile,
+       the self-test started while PENDING was set 0x0000_3F02; maintenance step: 0x0000_0009
+       (BUSY and PENDING) 8,192 cycles after BUSY rose and 0x0000_0006 one cycle later; an
+       answer in cycle 8,191 gives 0x0000_3F02 and one in cycle 8,192 0x0000_0006; 768
+       records exact
+     - as specified
+   * - ``test-top-table_check_count``
+     - 384 stored slices all agreeing with the testbench's code; 3 pixels with 6 cases each,
+       every case read as expected (15 CORRUPT and 3 STALE), 30 TABLE_ERROR pulses, each one
+       for a CORRUPT word-0 read, those of a wrong check code one cycle after the answer;
+       each restored entry read as its record with no counter moved
      - as specified
 
 Run time
@@ -981,6 +1038,9 @@ about 14 on eight cores) ``test-top-host_inject``, ``test-top-host_inject_arm``,
 of wall time, for 1,022,467, 16,587, 9,968 and 1,528,015 cycles. ``make build-top-0
 NPROC=6`` with them took 27 min of wall time on that machine, most of it one C++ file of
 the main test process. Seeds 2 and 3 give the same results.
+``test-top-selftest_timeout`` and ``test-top-table_check_count`` took 55 s and 16 s of wall
+time side by side on the shared machine, for 816,989 and 266,922 cycles. The first spends
+most of it in its four frames and in the six self-tests that wait about 8,192 cycles each.
 
 Cover points
 ------------
@@ -1098,6 +1158,26 @@ means a pending injection and ARM clear none); which ``INJECT_ADDR``, ``INJECT_F
 tests rewrite the same values); ``SLICE`` 3; and what ``INJECT_CTRL`` and ``LG_INJECT_CTRL``
 read while the self-test runs. The host cannot time a table write, so the meeting of an
 ``LG_INJECT_CTRL.ARM`` write with its clear is not driven.
+The Result store document does not give the order of the Hsiao columns of the table
+either. ``test-top-table_check_count`` needs a freshly computed code, so it takes the order
+of the unit testbenches (weight 3 first, then weight 5, ascending within a weight, the 41
+slice bits ahead of the 7 pixel bits) and first checks it against every stored word of the
+filled table. The test fails if a single word disagrees.
+
+``test-top-selftest_timeout`` holds answers back as :doc:`registers` (Testing the timeout)
+describes. In our simulator the force on ``lg_rsp_valid`` also holds the result store, so
+the write of step 6 stays open until the release, and the result store's own assertion
+``a_read_bound`` fires 300 cycles into it. The test therefore turns the design's assertions
+off from that force to its release (Verilator's ``$assertoff`` takes no scope, so all of
+them). The maintenance force never reaches the accumulator, so there the abandoned request
+is closed at the timeout, and a maintenance request still open after a timeout is not
+tested. Step 6 begins in the cycle after the check of step 5, which the Registers document
+does not tie to a cycle of step 5's answer. So the test expects BUSY up to the cycle before
+the earliest end that step 5's answer allows, and the final status from the latest end
+that the request of step 6 allows, because a step begins no later than its request. An
+answer given in the last cycle of the bound is
+driven by forcing ``maint_rsp_valid`` high for that one cycle, which the accumulator never
+reads.
 
 The cases of :doc:`design_review` R11 and R12 for the last-good table are in
 ``test-top-sweep_stale`` (a stored bit flipped before the first sweep, reads after each wrap
@@ -1121,7 +1201,9 @@ line of the RTL (a flipped constant, a dropped reset, ``&&`` for ``||`` and so o
 the test that exercises that line. ``make mutants`` applies every row to its own copy of
 ``rtl/`` under ``build/mutants/<id>/`` and never touches the product RTL. Rows are drawn by
 ``dv/mutants/draw_mutants.py`` from a committed random source and are only appended. A row
-leaves the table only when it no longer builds or its line is gone.
+leaves the table only when it no longer builds or its line is gone. With ``--since <commit>``
+the script draws only from lines changed since that commit (whitespace aside), which is how
+new logic gets rows of its own, for example M0031 to M0033 on the self-test timeout.
 
 For every row the runner elaborates the copy in slang, compiles it once through the
 ``build-<name>`` target of the row's test and then runs that one test. A row may name
