@@ -1142,6 +1142,7 @@ frame. ``test-top-regrid`` loses one more marker inside each re-grid frame, so t
 frame degraded only by shots before its re-grid is not judged. After a skip out of the coarse
 phase the next frame takes no event until half 0 is cleared, and no bound is given for that
 clear, so the lanes rest for three shots and the first cycle that accepts is not judged.
+
 The injection tests judge syndromes the same way. The column of a data bit is measured on
 the encoder, as the difference of the stored codes of two normal writes that differ in
 that bit, and the column of a fold bit as the difference of the codes of a zero word at two
