@@ -23,7 +23,7 @@
   // Two strong targets two coarse bins apart, in the middle of the range and at both ends
   task automatic test_two_bin();
     int unsigned pixels[3] = '{10, 20, 30};
-    int unsigned peak_bins[3][2] = '{'{100, 102}, '{0, 2}, '{253, 255}};
+    int unsigned peak_bins[3][2] = '{'{100, 102}, '{0, 2}, '{Cfg.CoarseBins - 3, Cfg.CoarseBins - 1}};
     int unsigned bin_ticks = (1 << TimeBits) / Cfg.CoarseBins;
     int unsigned frames_to_run = 2;
     int unsigned checked = 0;
@@ -73,8 +73,8 @@
                    frame, pixels[index], peak_bins[index][0], peak_bins[index][1], low, high,
                    entry.win_valid, base_low, base_high);
           if (entry.win_valid != 2'b11 || low != base_low || high != base_high ||
-              high - low != Cfg.FineBins)
-            fail($sformatf("two_bin: pixel %0d frame %0d windows %0d and %0d valid %b, expected abutting %0d and %0d",
+              high - low < Cfg.FineBins)
+            fail($sformatf("two_bin: pixel %0d frame %0d windows %0d and %0d valid %b, expected %0d and %0d",
                            pixels[index], frame, low, high, entry.win_valid, base_low, base_high));
         end
         check_two_returns(frame, pixels[index], peak_bins[index], bin_ticks);
@@ -287,9 +287,11 @@
   endtask
 
   // Two events every cycle into one fine bin of one pixel through a whole fine phase. The
-  // coarse phase gets the same stream, so the window is placed on that bin.
+  // coarse phase gets the same stream, so the window is placed on that bin, and the bin is
+  // the one past the middle of the window (bin 65 at tick 4321 in the default build).
   task automatic test_clip_fine();
     localparam int unsigned ClipPixel = 9;
+    int unsigned clip_time = window_base_of(4321) + Cfg.FineBins / 2 + 1;
     int unsigned fine_shots = 1200;
     bit [31:0] loss;
     void'($value$plusargs("FINE_SHOTS=%d", fine_shots));
@@ -297,7 +299,7 @@
     wait_cleared();
     setup_block(64, 16, fine_shots);
     spad.fixed_pixel = ClipPixel;
-    spad.fixed_time = 4321;
+    spad.fixed_time = clip_time;
     spad.stream = StreamOneBin;
     start_frames();
     while (sb.frames.phase != PhaseFine) cycles(256);

@@ -162,7 +162,7 @@
   function automatic int pick_word(int half, int pixel);
     int quiet[$];
     int unused[$];
-    for (int word = 0; word < 64; word++) begin
+    for (int word = 0; word < int'(words_per_pixel(Cfg)); word++) begin
       if (sb.word_hits[half][pixel][word] == 0) unused.push_back(word);
       else if (half == 0 && cycle > sb.word_last_hit[half][pixel][word] + QuietCycles)
         quiet.push_back(word);
@@ -388,9 +388,8 @@
              first_frame, last_frame);
   endtask
 
-  // Every bit position of the three macro columns: positions above the data and check bits
-  // are ignored on read, every other one is corrected. The coarse half in one frame, the fine
-  // half in the next.
+  // Every bit position of every macro column: positions above the data and check bits are
+  // ignored on read, every other one is corrected. The coarse half first, then the fine half.
   task automatic test_inject_single();
     int unsigned columns = hist_slices(Cfg);
     int unsigned used = hist_slice_data_bits(Cfg) + hist_slice_check_bits(Cfg);
@@ -399,13 +398,15 @@
     bit [31:0] corrected;
     bit [31:0] uncorrectable;
     tb_fault_t plan[$];
+    tb_fault_t chunk[$];
     campaign_setup(1'b0);
     reg_read("ECC_CORRECTED", corrected_before);
     reg_read("ECC_UNCORRECTABLE", uncorrectable_before);
+    // One flip per pixel and frame, so a build with fewer pixels than flips takes more frames
     for (int column = 0; column < int'(columns); column++) begin
       for (int position = 0; position < MacroWidth; position++) begin
         tb_fault_t fault;
-        fault.pixel = column * MacroWidth + position;
+        fault.pixel = (column * MacroWidth + position) % int'(Cfg.Pixels);
         fault.column = column;
         fault.first_bit = position;
         fault.second_bit = -1;
@@ -413,7 +414,13 @@
         plan.push_back(fault);
       end
     end
-    for (int half = 0; half < 2; half++) campaign_frame(plan, half, EccCorrected, "inject_single");
+    for (int half = 0; half < 2; half++)
+      for (int first = 0; first < plan.size(); first += int'(Cfg.Pixels)) begin
+        chunk.delete();
+        for (int index = first; index < plan.size() && index < first + int'(Cfg.Pixels); index++)
+          chunk.push_back(plan[index]);
+        campaign_frame(chunk, half, EccCorrected, "inject_single");
+      end
     campaign_finish("inject_single");
     reg_read("ECC_CORRECTED", corrected);
     reg_read("ECC_UNCORRECTABLE", uncorrectable);
@@ -430,9 +437,10 @@
   endtask
 
   // Every pair of used bit positions in every column, one pair per pixel and frame, the coarse
-  // and the fine half in turn. A hundred pixels a frame carry a fault and the rest stay clean.
+  // and the fine half in turn. A hundred pixels a frame carry a fault (every pixel in the small
+  // build) and the rest stay clean.
   task automatic test_inject_double();
-    localparam int unsigned PerFrame = 100;
+    int unsigned per_frame = (Cfg.Pixels < 100) ? Cfg.Pixels : 100;
     int unsigned columns = hist_slices(Cfg);
     int unsigned used = hist_slice_data_bits(Cfg) + hist_slice_check_bits(Cfg);
     bit [31:0] corrected_before;
@@ -458,7 +466,7 @@
     while (pairs.size() > 0) begin
       tb_fault_t plan[$];
       int unsigned offset = $urandom_range(Cfg.Pixels - 1);
-      for (int pixel = 0; pixel < int'(PerFrame) && pairs.size() > 0; pixel++) begin
+      for (int pixel = 0; pixel < int'(per_frame) && pairs.size() > 0; pixel++) begin
         tb_fault_t fault = pairs.pop_front();
         fault.pixel = int'((offset + pixel) % Cfg.Pixels);
         plan.push_back(fault);
@@ -617,11 +625,11 @@
       drain_vectors();
       // Early, middle and late in the search
       wait_frame_index(frame, CampaignCoarse);
-      while (int'(sb.scan_next_pixel[0]) < 10 + round * 40) @(negedge clk);
+      while (int'(sb.scan_next_pixel[0]) < int'(Cfg.Pixels) * (10 + round * 40) / 128) @(negedge clk);
       scan_at = int'(sb.scan_next_pixel[0]);
       pixel = scan_at + 3;
       // The word with the most counts, so the search would see a peak there
-      for (int word = 0; word < 64; word++)
+      for (int word = 0; word < int'(words_per_pixel(Cfg)); word++)
         if (sb.word_hits[0][pixel][word] > sb.word_hits[0][pixel][best]) best = word;
       fault.half = 0;
       fault.pixel = pixel;

@@ -541,6 +541,8 @@
       if (streams[index] != StreamBankConflict && dropped != 0)
         fail($sformatf("stream %s dropped %0d events (target 0)", stream_name(streams[index]),
                        dropped));
+      if (streams[index] == StreamRetro && clipped == 0)
+        fail("retroreflector stream: its bin did not saturate");
     end
     // The estimation of the frame before the one-bank frame runs during its coarse phase
     begin
@@ -584,10 +586,24 @@
       fail($sformatf("TURNAROUND %0d outside 1 to 16384", turnaround));
   endtask
 
+  // Base of the fine window that the peak search centres on the coarse bin of a time
+  function automatic int window_base_of(int unsigned time_tick);
+    int bin_ticks = (1 << TimeBits) / Cfg.CoarseBins;
+    int raw = int'(time_tick) / bin_ticks * bin_ticks + bin_ticks / 2 - int'(Cfg.FineBins) / 2;
+    int top = (1 << TimeBits) - int'(Cfg.FineBins);
+    return (raw < 0) ? 0 : (raw > top) ? top : raw;
+  endfunction
+
   // First and last coarse bin, two targets in one coarse bin, saturated retroreflector
   task automatic test_corners();
     localparam int unsigned RetroPixel = 6;
-    real last_tick = real'((1 << TimeBits) - 12);
+    // The targets sit at fixed places in their fine windows. In the small build a window
+    // covers only the middle half of its coarse bin and is never clamped, so the edge
+    // targets move inwards with it.
+    real first_tick = real'(window_base_of(0) + 20);
+    real last_tick = real'(window_base_of((1 << TimeBits) - 1) + Cfg.FineBins - 12);
+    int close_base = window_base_of(5000);
+    int merged_base = window_base_of(7000);
     bit [31:0] loss;
     // The retroreflector fills every free lane slot, so it meets the scene's events in its
     // bank and losses are allowed here; every one must be counted
@@ -602,12 +618,12 @@
     // bin, so the pairs give exactly the spacing named. A wider pulse lets a stray count in
     // its tail become a peak of its own, and the case meant here is then not reached.
     spad.pulse_taps = '{1.0};
-    spad.add_target(0, 20.0, 0.7);
+    spad.add_target(0, first_tick, 0.7);
     spad.add_target(1, last_tick, 0.7);
-    spad.add_target(2, 5000.5, 0.6);
-    spad.add_target(2, 5012.5, 0.5);
-    spad.add_target(3, 7000.5, 0.6);
-    spad.add_target(3, 7003.5, 0.5);
+    spad.add_target(2, real'(close_base) + 40.5, 0.6);
+    spad.add_target(2, real'(close_base) + 52.5, 0.5);
+    spad.add_target(3, real'(merged_base) + 56.5, 0.6);
+    spad.add_target(3, real'(merged_base) + 59.5, 0.5);
     spad.dead_ticks = 4;
     spad.fixed_pixel = RetroPixel;
     spad.fixed_time = 9000;
@@ -618,17 +634,22 @@
     drain_block();
     final_checks(1'b0);
     check_record_count();
-    check_corner_records(RetroPixel, last_tick);
+    check_corner_records(RetroPixel, first_tick, last_tick);
     read_loss(RetroPixel, loss);
     $display("FIGURE retroreflector pixel LOSS %0d (all clipped increments)", loss);
+    $display("FIGURE retroreflector pixel %0d-bit counters: clipped coarse %0d fine %0d dropped %0d",
+             Cfg.CounterBits, sb.half_clips[0][RetroPixel], sb.half_clips[1][RetroPixel],
+             sb.drops[RetroPixel]);
     if (loss == 0) fail("retroreflector bin did not saturate");
+    if (sb.half_clips[0][RetroPixel] == 0 || sb.half_clips[1][RetroPixel] == 0)
+      fail("retroreflector bin did not clip in both halves");
   endtask
 
   function automatic int unsigned mm_of(real tick);
     return int'(tick * 18.73702863);
   endfunction
 
-  task automatic check_corner_records(int unsigned retro_pixel, real last_tick);
+  task automatic check_corner_records(int unsigned retro_pixel, real first_tick, real last_tick);
     rec_body_t record;
     int found = 0;
     for (int beat = 0; beat < sb.ring_records; beat++) begin
@@ -639,7 +660,7 @@
       found++;
       case (record.pixel)
         0, 1: begin
-          int unsigned expected = mm_of(record.pixel == 0 ? 20.0 : last_tick);
+          int unsigned expected = mm_of(record.pixel == 0 ? first_tick : last_tick);
           // The record itself is judged exactly against the reference model. Here we only
           // check that the physics put a return within 8 ticks of the target, because shot
           // noise and pile-up move the centroid and may flag the return merged.
