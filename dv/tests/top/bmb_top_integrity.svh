@@ -74,6 +74,7 @@
     int frame;
     longint unsigned cycle;
     int unsigned hits_at_flip;
+    bit closed;
   } tb_fault_t;
 
   typedef struct {
@@ -178,6 +179,7 @@
     fault.row = int'(bmb_ref_pkg::ref_row(Cfg, fault.half, fault.pixel, fault.word));
     fault.cycle = cycle;
     fault.hits_at_flip = sb.word_hits_total[fault.half][fault.pixel][fault.word];
+    fault.closed = 1'b0;
     g_hook.flip(fault.bank, fault.column, fault.row, fault.first_bit);
     if (fault.second_bit >= 0) g_hook.flip(fault.bank, fault.column, fault.row, fault.second_bit);
   endfunction
@@ -193,6 +195,7 @@
     longint unsigned last_hit = sb.word_last_hit[fault.half][fault.pixel][fault.word];
     int unsigned hits = sb.word_hits_total[fault.half][fault.pixel][fault.word] - fault.hits_at_flip;
     bit scan_seen = scanned > fault.cycle;
+    if (fault.closed) return FoundBefore;
     if (hits > 0) begin
       if (last_hit + DetectMargin < clear_cycle) return FoundBefore;
       if (hits == 1 && last_hit > clear_cycle + DetectMargin && last_hit + DetectMargin < cycle)
@@ -292,6 +295,11 @@
     bit [31:0] data;
     reg_write("ERRLOG_KIND", 0);
     log_clear_cycle = apb.last_setup_cycle;
+    // A fault found before this clear stays found. The hits and scans of a later fault on the
+    // same word would otherwise make it look open again, which happens when a build has few
+    // pixels and the campaign faults every pixel in every frame.
+    foreach (faults[index])
+      if (fault_found(faults[index], log_clear_cycle) == FoundBefore) faults[index].closed = 1'b1;
     if (!snapshot_checked) begin
       // Without a snapshot the other log registers read NO-SNAPSHOT
       snapshot_checked = 1'b1;
