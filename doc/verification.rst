@@ -264,11 +264,26 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
    * - ``test-top-small-smoke``, ``test-top-wide-smoke``
      - The same in the small and wide builds (the small build adds pixels beyond the build)
      -
+   * - ``test-top-small-<name>``, ``test-top-wide-<name>`` for ``corners``, ``two_bin``,
+       ``clip_fine``, ``ecc_mid_search``, ``model``, ``inject_single``, ``inject_double`` and
+       ``throughput``
+     - The default build's test of that name in the small build (32 pixels, 128 coarse bins,
+       64 fine bins, 10-bit counters) and the wide build (14-bit counters). Pixels, bins,
+       words and macro columns come from the build configuration. In the small build a fine
+       window covers only the middle half of its coarse bin and is never clamped, so the
+       edge targets of ``corners`` sit 20 ticks inside the first window and 12 ticks inside
+       the last (ticks 52 and 16,340), the close pairs and the clipped bin of ``clip_fine``
+       keep their places within the window, and the windows of ``two_bin`` do not abut. The
+       campaigns take one fault per pixel and frame, so the small build's single-bit
+       campaign needs three frames per half and its double-bit campaign 44 frames with every
+       pixel faulted. ``test-top-small-model`` runs six frames so that at least 100
+       single-target pixels reach the model.
+     - as in the default build
    * - ``test-top-throughput``
      - One full 400-shot coarse phase per stream at two events every cycle, the streams in
        consecutive frames so the previous frame is estimated under each; drops and clips per
        stream; the one-bank stream with every drop counted and the previous frame's records
-       free of cause deadline
+       free of cause deadline; clips in the retroreflector stream
      - no drop in any named stream, the retroreflector included
    * - ``test-top-turnaround``
      - One frame of 128 pixels, then ``TURNAROUND``
@@ -276,8 +291,8 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
    * - ``test-top-corners``
      - Returns in the first and last coarse bin, two targets 12 ticks apart and two 3 ticks
        apart in one coarse bin, a saturated retroreflector bin on top of the scene with the
-       invariant exact. The pulse is one tick wide here, so each target fills exactly one
-       fine bin and the pairs are the cases named.
+       invariant exact and clips in both halves. The pulse is one tick wide here, so each
+       target fills exactly one fine bin and the pairs are the cases named.
      - two returns above the span, one merged below it
    * - ``test-top-two_bin``
      - Two strong targets in the centres of coarse bins 100 and 102 (804 and 820 ns) of
@@ -672,6 +687,58 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
      - 384 records, every one equal to the reference model; one lost marker gives
        ``SHOTS_LOST`` 1 and ``DEGRADED_FRAMES`` 1
      -
+   * - ``test-top-small-corners``, ``test-top-wide-corners``
+     - small: edge targets at ticks 52 and 16,340 each with a return within 8 ticks, both
+       close pairs as specified, the retroreflector pixel with 10-bit counters clipped
+       426,664 increments in the coarse half and 158,024 in the fine half, ``LOSS``
+       584,688, no drop, 96 records exact. Wide: 14-bit counters, 375,169 and 109,940
+       clipped, ``LOSS`` 485,109, no drop, 384 records exact. The default build clips
+       412,063 and 146,736 (``LOSS`` 558,799)
+     - two returns above the span, one merged below it, invariant exact
+   * - ``test-top-small-two_bin``, ``test-top-wide-two_bin``
+     - small: windows at 12832/13088, 32/288 and 16032/16288 (bins 125 and 127), none
+       clamped, every range within 8 mm of its target, the 6 two-return records within
+       0.531 mm of the model, 64 records compared. Wide: the default build's windows, the 6
+       two-return records within 0.468 mm, 255 records compared
+     - two returns, range within 2 mm
+   * - ``test-top-small-clip_fine``, ``test-top-wide-clip_fine``
+     - pixel 9, 2,844,000 accepted in both. Small (tick 4289, fine bin 33 of 64): 2,046
+       counts, ``LOSS`` 2,841,954, 142,977 clipped in the coarse phase and 2,698,977 in the
+       fine phase. Wide: 32,766 counts, ``LOSS`` 2,811,234, 127,617 and 2,683,617 clipped.
+       No drop
+     - more than 1,048,576 clipped in the fine phase, invariant exact
+   * - ``test-top-small-ecc_mid_search``, ``test-top-wide-ecc_mid_search``
+     - three double-bit errors three pixels ahead of the scan, at pixels 5, 15 and 25
+       (small) and 13, 53 and 93 (wide), each pixel's context and record cause ECC with no
+       window, the log exact, ``ECC_UNCORRECTABLE`` 3
+     - as specified
+   * - ``test-top-small-model``, ``test-top-wide-model``
+     - small: 166 single-target pixels of six frames, worst range error 0.540 mm, 27 only
+       on the retry. Wide: 289 pixels, worst 0.550 mm, 115 only on the retry. Every retry
+       was for a confidence one step apart
+     - within 2 mm
+   * - ``test-top-small-inject_single``, ``test-top-wide-inject_single``
+     - small: 156 flips (2 columns of 39 bits, coarse and fine half, six frames), 152 in the
+       38 used bits of a column, ``ECC_CORRECTED`` 152, no pixel flagged, 256 records
+       exact. Wide: 234 flips, 198 in the 33 used bits, ``ECC_CORRECTED`` 198, no pixel
+       flagged, 512 records exact
+     - every single-bit error corrected
+   * - ``test-top-small-inject_double``, ``test-top-wide-inject_double``
+     - small: 1,406 double-bit errors (703 pairs of 38 used bits in 2 columns) in 44
+       frames, ``ECC_UNCORRECTABLE`` 1,406, ``ECC_CORRECTED`` 0, 1,406 pixels flagged, each
+       with a record of cause ECC, every other record exact. Wide: 1,584 double-bit errors (528 pairs of 33 used bits in 3
+       columns) in 16 frames, ``ECC_UNCORRECTABLE`` 1,584, ``ECC_CORRECTED`` 0, 1,584 pixels
+       flagged, each with a record of cause ECC, every other record exact
+     - every double-bit error flagged
+   * - ``test-top-small-throughput``, ``test-top-wide-throughput``
+     - drops per 900,000 events, small: 0 for uniform, one_bin, every_pixel_one_bin,
+       one_pixel_all_bins, stride, periodic, sunlight and retroreflector; 675,095 for
+       one_bank, all counted, previous frame on time. Clips: 898,977 one_bin, 867,264
+       every_pixel_one_bin, 769,056 one_pixel_all_bins, 809,976 stride, 867,264 periodic,
+       674,339 retroreflector, 159,413 one_bank, none in uniform and sunlight. Wide: 0 for
+       the same eight streams; 675,992 for one_bank, all counted, previous frame on time.
+       Clips: 883,617 one_bin, 51,668 stride, 658,152 retroreflector, none in the others
+     - 0 drops for every named stream
    * - ``test-top-ecc``
      - ``ECC_CORRECTED`` 1, ``ECC_UNCORRECTABLE`` 1, one pixel flagged
      -
@@ -812,6 +879,51 @@ to 150 s each, about 24 min of CPU time together, most of it the eight
 ``test-top-smoke`` took 20 s beside them. ``make build-top-0 NPROC=2`` with them took 13 to
 17 min of wall time on the busy machine. Seeds 2 and 3 pass as well.
 
+The corner, model, campaign and throughput tests of the small and wide builds came after
+that. They ran one at a time beside a compile on the shared machine, at a load of 13 to 17
+on eight cores, so the times below are about twice those of an idle core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Test
+     - ``test-top-small-<name>``
+     - ``test-top-wide-<name>``
+   * - ``corners``
+     - 24 s
+     - 26 s
+   * - ``two_bin``
+     - 22 s
+     - 17 s
+   * - ``clip_fine``
+     - 103 s
+     - 90 s
+   * - ``ecc_mid_search``
+     - 57 s
+     - 40 s
+   * - ``model``
+     - 60 s
+     - 26 s
+   * - ``inject_single``
+     - 41 s
+     - 23 s
+   * - ``inject_double``
+     - 299 s
+     - 133 s
+   * - ``throughput``
+     - 279 s (5.30 million cycles)
+     - 710 s (5.31 million cycles)
+
+Because of these tests the small and wide builds are now compiled with ``-O1`` like the
+default build. Compiled with ``-O0``, the small build's throughput test with 40-shot coarse
+phases (``+COARSE=40``, 849,250 cycles) took 355 s, about 2,400 cycles a second, so the full
+test would take about 2,200 s, against 279 s with ``-O1``. The compile costs more in
+return. ``make build-top-1 NPROC=2`` took 163 s with ``-O0`` (before these tests, on a
+quieter machine) and 1,890 s and 1,218 s in two compiles with ``-O1``, and ``make
+build-top-2 NPROC=2`` 1,218 s with ``-O1``, in both cases almost all of it GCC on the one large coroutine file described under
+Where the time goes. ``make build-top-0 NPROC=1`` took 2,141 s beside them.
+
 Cover points
 ------------
 
@@ -887,6 +999,11 @@ estimator's testbench. The ECC campaign judges the error log by its first event 
 because a frame holds one fault per pixel. The testbench does not judge the exact cycle at
 which the marker timeout ends the phase, only that events are rejected from 16 cycles after
 it on.
+
+In the small build a fine window of 64 ticks covers only the middle half of its 128-tick
+coarse bin (:doc:`peak`, Window bases), so the small build's tests place their targets
+inside the windows. A return in the outer quarters of a coarse bin, or below tick 32 or
+above tick 16,351, is not tested in that build.
 
 Three of the newer tests reach their case in a way worth knowing. The scan never pauses
 inside a pixel during the peak search, because the gap has no traffic on the banks, so
