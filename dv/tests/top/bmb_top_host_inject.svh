@@ -2,42 +2,6 @@
 // registers (Registers and interrupts, Injection; Accumulator, Injection and ECC; Result
 // store, Error injection and Table counters and events)
 
-  // Each test runs in a process of its own, like those of bmb_top_integrity.svh
-  string host_inject_names[$] = '{"host_inject", "host_inject_arm", "host_lg_inject",
-                                  "host_inject_meet"};
-  int host_inject_test = -1;
-  bit host_inject_done;
-
-  task automatic run_host_inject(string name);
-    foreach (host_inject_names[index])
-      if (host_inject_names[index] == name) host_inject_test = index;
-    wait (host_inject_done);
-  endtask
-
-  initial begin
-    wait (host_inject_test == 0);
-    test_host_inject();
-    host_inject_done = 1'b1;
-  end
-
-  initial begin
-    wait (host_inject_test == 1);
-    test_host_inject_arm();
-    host_inject_done = 1'b1;
-  end
-
-  initial begin
-    wait (host_inject_test == 2);
-    test_host_lg_inject();
-    host_inject_done = 1'b1;
-  end
-
-  initial begin
-    wait (host_inject_test == 3);
-    test_host_inject_meet();
-    host_inject_done = 1'b1;
-  end
-
   // ---------------------------------------------------------------------------------------
   // Histogram words and their code, from the Accumulator document
   // ---------------------------------------------------------------------------------------

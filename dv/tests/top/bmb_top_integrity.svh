@@ -2,65 +2,6 @@
 
   `include "bmb_top_macro_hooks.svh"
 
-  // The tests of this file and of bmb_top_recovery.svh run in processes of their own. Verilator
-  // inlines every task into the process that calls it, and one process holding every test
-  // gives a C++ function that takes longer to compile than the whole rest of the testbench.
-  string separate_names[$] = '{"inject_single", "inject_double", "inject_address_0",
-                               "inject_address_1", "inject_address_2", "inject_address_3",
-                               "inject_address_4", "inject_address_5", "inject_address_6",
-                               "inject_address_7", "ecc_mid_search", "resets", "abort_phases",
-                               "disable_phases", "single_bank", "ring_errors", "watchdogs"};
-  int separate_test = -1;
-  bit separate_done;
-
-  task automatic run_separate(string name);
-    foreach (separate_names[index])
-      if (separate_names[index] == name) separate_test = index;
-    wait (separate_done);
-  endtask
-
-  initial begin
-    wait (separate_test == 0);
-    test_inject_single();
-    separate_done = 1'b1;
-  end
-
-  initial begin
-    wait (separate_test == 1);
-    test_inject_double();
-    separate_done = 1'b1;
-  end
-
-  initial begin
-    wait (separate_test >= 2 && separate_test <= 9);
-    test_inject_address(separate_test - 2);
-    separate_done = 1'b1;
-  end
-
-  initial begin
-    wait (separate_test == 10);
-    test_ecc_mid_search();
-    separate_done = 1'b1;
-  end
-
-  initial begin
-    wait (separate_test == 14);
-    test_single_bank();
-    separate_done = 1'b1;
-  end
-
-  initial begin
-    wait (separate_test == 15);
-    test_ring_errors();
-    separate_done = 1'b1;
-  end
-
-  initial begin
-    wait (separate_test == 16);
-    test_watchdogs();
-    separate_done = 1'b1;
-  end
-
   typedef struct {
     int half;
     int pixel;

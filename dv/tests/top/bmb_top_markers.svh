@@ -1,34 +1,5 @@
 // Top-level tests of lost markers across frame boundaries, the sequence wrap and the re-grid
 
-  // Each test runs in a process of its own, like those of bmb_top_integrity.svh
-  string marker_test_names[$] = '{"lost_markers", "marker_wrap", "regrid"};
-  int marker_test = -1;
-  bit marker_test_done;
-
-  task automatic run_marker_test(string name);
-    foreach (marker_test_names[index])
-      if (marker_test_names[index] == name) marker_test = index;
-    wait (marker_test_done);
-  endtask
-
-  initial begin
-    wait (marker_test == 0);
-    test_lost_markers();
-    marker_test_done = 1'b1;
-  end
-
-  initial begin
-    wait (marker_test == 1);
-    test_marker_wrap();
-    marker_test_done = 1'b1;
-  end
-
-  initial begin
-    wait (marker_test == 2);
-    test_regrid();
-    marker_test_done = 1'b1;
-  end
-
   // Reference sequencer beside the frame tracker
 
   bmb_ref_pkg::bmb_ref_seq seq_model;

@@ -1,40 +1,5 @@
 // Top-level tests of maintenance by the host, a search given up mid-pixel and the abort queue
 
-  // Each test runs in a process of its own, like those of bmb_top_integrity.svh
-  string own_process_names[$] = '{"maint_host", "peak_give_up", "stale_aborted", "abort_queue_full"};
-  int own_process_test = -1;
-  bit own_process_done;
-
-  task automatic run_own_process(string name);
-    foreach (own_process_names[index])
-      if (own_process_names[index] == name) own_process_test = index;
-    wait (own_process_done);
-  endtask
-
-  initial begin
-    wait (own_process_test == 0);
-    test_maint_host();
-    own_process_done = 1'b1;
-  end
-
-  initial begin
-    wait (own_process_test == 1);
-    test_peak_give_up();
-    own_process_done = 1'b1;
-  end
-
-  initial begin
-    wait (own_process_test == 2);
-    test_stale_aborted();
-    own_process_done = 1'b1;
-  end
-
-  initial begin
-    wait (own_process_test == 3);
-    test_abort_queue_full();
-    own_process_done = 1'b1;
-  end
-
   // Shared helpers
 
   // A target on every pixel, so every pixel has a window and the estimation takes its full time

@@ -1,23 +1,5 @@
 // Top-level tests of reset, abort and disable in each phase
 
-  initial begin
-    wait (separate_test == 11);
-    test_resets();
-    separate_done = 1'b1;
-  end
-
-  initial begin
-    wait (separate_test == 12);
-    test_abort_phases();
-    separate_done = 1'b1;
-  end
-
-  initial begin
-    wait (separate_test == 13);
-    test_disable_phases();
-    separate_done = 1'b1;
-  end
-
   // Counters of the ingress against the testbench once the lanes have been quiet a while
   task automatic compare_ingress_counters(string what);
     bit [31:0] data;

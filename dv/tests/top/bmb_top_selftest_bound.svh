@@ -1,28 +1,5 @@
 // Top-level tests of the self-test step bound and of table reads with a wrong record check code
 
-  // Each test runs in a process of its own, like those of bmb_top_integrity.svh
-  string bound_names[$] = '{"selftest_timeout", "table_check_count"};
-  int bound_test = -1;
-  bit bound_done;
-
-  task automatic run_bound(string name);
-    foreach (bound_names[index])
-      if (bound_names[index] == name) bound_test = index;
-    wait (bound_done);
-  endtask
-
-  initial begin
-    wait (bound_test == 0);
-    test_selftest_timeout();
-    bound_done = 1'b1;
-  end
-
-  initial begin
-    wait (bound_test == 1);
-    test_table_check_count();
-    bound_done = 1'b1;
-  end
-
   // Self-test step bound
 
   localparam int unsigned StepBound = 8192;

@@ -1357,6 +1357,7 @@
     apb.transfer(1'b1, reg_addr(name, 0), value, 4'hF, data, slverr, 1'b1);
   endtask
 
+  // Tests by name, one entry a line; the build gives each entry a process of its own
   task automatic run_test(string name);
     case (name)
       "smoke": test_smoke();
@@ -1379,23 +1380,23 @@
       "marker_timeout": test_marker_timeout();
       "clip_fine": test_clip_fine();
       "reset_fine_lost_marker": test_reset_fine_lost_marker();
-      "inject_single": run_separate(name);
-      "inject_double": run_separate(name);
-      "inject_address_0": run_separate(name);
-      "inject_address_1": run_separate(name);
-      "inject_address_2": run_separate(name);
-      "inject_address_3": run_separate(name);
-      "inject_address_4": run_separate(name);
-      "inject_address_5": run_separate(name);
-      "inject_address_6": run_separate(name);
-      "inject_address_7": run_separate(name);
-      "ecc_mid_search": run_separate(name);
-      "resets": run_separate(name);
-      "abort_phases": run_separate(name);
-      "disable_phases": run_separate(name);
-      "single_bank": run_separate(name);
-      "ring_errors": run_separate(name);
-      "watchdogs": run_separate(name);
+      "inject_single": test_inject_single();
+      "inject_double": test_inject_double();
+      "inject_address_0": test_inject_address(0);
+      "inject_address_1": test_inject_address(1);
+      "inject_address_2": test_inject_address(2);
+      "inject_address_3": test_inject_address(3);
+      "inject_address_4": test_inject_address(4);
+      "inject_address_5": test_inject_address(5);
+      "inject_address_6": test_inject_address(6);
+      "inject_address_7": test_inject_address(7);
+      "ecc_mid_search": test_ecc_mid_search();
+      "resets": test_resets();
+      "abort_phases": test_abort_phases();
+      "disable_phases": test_disable_phases();
+      "single_bank": test_single_bank();
+      "ring_errors": test_ring_errors();
+      "watchdogs": test_watchdogs();
       "table_inject": test_table_inject();
       "sweep_stale": test_sweep_stale();
       "age_long": test_age_long();
@@ -1403,19 +1404,19 @@
       "selftest_table": test_selftest_table();
       "reset_first": test_reset_first();
       "ring_wrap": test_ring_wrap();
-      "maint_host": run_own_process(name);
-      "peak_give_up": run_own_process(name);
-      "stale_aborted": run_own_process(name);
-      "abort_queue_full": run_own_process(name);
-      "lost_markers": run_marker_test(name);
-      "marker_wrap": run_marker_test(name);
-      "regrid": run_marker_test(name);
-      "host_inject": run_host_inject(name);
-      "host_inject_arm": run_host_inject(name);
-      "host_inject_meet": run_host_inject(name);
-      "host_lg_inject": run_host_inject(name);
-      "selftest_timeout": run_bound(name);
-      "table_check_count": run_bound(name);
+      "maint_host": test_maint_host();
+      "peak_give_up": test_peak_give_up();
+      "stale_aborted": test_stale_aborted();
+      "abort_queue_full": test_abort_queue_full();
+      "lost_markers": test_lost_markers();
+      "marker_wrap": test_marker_wrap();
+      "regrid": test_regrid();
+      "host_inject": test_host_inject();
+      "host_inject_arm": test_host_inject_arm();
+      "host_inject_meet": test_host_inject_meet();
+      "host_lg_inject": test_host_lg_inject();
+      "selftest_timeout": test_selftest_timeout();
+      "table_check_count": test_table_check_count();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
