@@ -86,7 +86,9 @@
       reg_read("SELFTEST_STATUS", status);
       if (status[1]) return;
     end
+    // Nothing later can be judged without DONE, so the test ends here
     fail($sformatf("%s: no DONE, SELFTEST_STATUS 0x%08h", what, status));
+    finish_test();
   endtask
 
   // A self-test that must time out. The first cycle of DONE lies in [done_first, done_last];
