@@ -5,8 +5,9 @@ The plan was reviewed before any design work by reviewers who had only the requi
 and the plan. They worked concrete cases through it and reported the faults they could
 show. A second reading of the plan against the requirements found six more cases (R11 to
 R16). Building the integrity layer and the last-good table changed the architecture again,
-and the cases that forced those changes are R17 to R23. Each row gives the failing case, its severity, the fix now in the design (or the
-reason for none) and the test that covers it. A test named here has been run on the
+and the cases that forced those changes are R17 to R23. Bounding the self-test's steps
+raised two more, R24 and R25. Each row gives the failing case, its severity, the fix now in
+the design (or the reason for none) and the test that covers it. A test named here has been run on the
 current design. A row whose test does not exist yet says so.
 
 .. list-table::
@@ -66,9 +67,8 @@ current design. A row whose test does not exist yet says so.
      - critical
      - The snapshot is tagged with its pixel and a valid bit. A mismatch returns the
        NO-SNAPSHOT word.
-     - ``make test-top-snapshot``: the snapshot rules hold for three interleaved pairs and
-       after reset, but the test is a known failure because words 1 to 3 take up to three
-       wait states where :doc:`interface` allows none
+     - ``make test-top-snapshot``, passes: the snapshot rules hold for three interleaved
+       pairs and after reset, and words 1 to 3 take no wait state
    * - R6
      - A stuck row bit in the last-good table returns pixel 4's record for pixel 5 as good,
        and a single flipped bit reads CORRUPT.
@@ -84,7 +84,8 @@ current design. A row whose test does not exist yet says so.
      - major
      - The fine estimator finds up to two peaks per window and flags peaks closer than the
        centroid span as merged.
-     - ``make test-fine`` (merged and separated pairs) and ``make test-top-corners``
+     - ``make test-fine`` (merged and separated pairs) and ``make test-top-corners``, both
+       pass, the latter in the small and wide builds too
    * - R8
      - A stream cycles through the bank-0 words of eight pixels. Bank 0 serves half an
        event per cycle and the low-priority scan starves there.
@@ -108,8 +109,8 @@ current design. A row whose test does not exist yet says so.
      - minor
      - Top-level tests use short frames through the count registers. The 10,000-pixel
        accuracy run uses the fine estimator's own testbench.
-     - every top-level test uses short frames; ``make test`` takes about seven minutes on
-       two cores
+     - every top-level test uses short frames; the test stage of ``.ci/run`` (the README
+       gives its time) runs every unit and top-level test of the three builds
    * - R11
      - A table entry is written at tick 0 and a bit flips before the sweep, so the sweep
        does not mark it, and at tick 65,636 its age reads 100. Or a marked entry gets two
@@ -127,13 +128,13 @@ current design. A row whose test does not exist yet says so.
      - critical
      - Each macro column carries its own SECDED code with the full address folded in (three
        slices per histogram word in the default build).
-     - ``make test-accum`` (stuck address bits per macro column)
+     - ``make test-accum`` (stuck address bits per macro column), passes
    * - R13
      - The laser stops after coarse shot 200. No later marker comes, the frame never ends
        and the block never becomes idle.
      - major
      - A programmable marker timeout aborts the frame and raises ``MARKER_TIMEOUT``.
-     - ``make test-top-marker_timeout``
+     - ``make test-top-marker_timeout``, passes
    * - R14
      - Two strong targets sit in coarse bins 100 and 102. The three-bin rule drops the
        weaker one and its window never opens.
@@ -141,19 +142,19 @@ current design. A row whose test does not exist yet says so.
      - Local maxima need only be two bins apart (which every pair of local maxima is), and
        their 16 ns windows then abut. Where clamping at an edge makes them overlap, the
        other window is moved to abut the clamped one.
-     - ``make test-top-two_bin``
+     - ``make test-top-two_bin``, passes in all three builds
    * - R15
      - Two events per cycle into one fine bin for a 1,200-shot fine phase clip 2.7 million
        increments, beyond a 20-bit clip count.
      - major
      - The clip count is 22 bits.
-     - ``make test-top-clip_fine``
+     - ``make test-top-clip_fine``, passes in all three builds
    * - R16
      - An error event arrives in the cycle the host clears its status bit. With the set
        winning there is no rising edge, so no vector, and the source stays silent.
      - major
      - An event queues a vector when its bit is clear or is being cleared in that cycle.
-     - ``make test-top-irq_clear``
+     - ``make test-top-irq_clear``, passes
    * - R17
      - The host reads a last-good entry as four 32-bit words. A record's bits can take every
        32-bit value, so no STALE, CORRUPT or EMPTY word can be told apart from data.
@@ -161,7 +162,7 @@ current design. A row whose test does not exist yet says so.
      - A readout word carries 31 data bits with bit 31 clear, and an error word has bit 31
        set. The four words hold the record without its PIXEL field (121 bits), which the
        address already gives.
-     - ``make test-top-snapshot`` and ``make test-top-table_inject``
+     - ``make test-top-snapshot`` and ``make test-top-table_inject``, both pass
    * - R18
      - Ring slots are given out when a record leaves the queue, and a record waits up to
        4,096 cycles in the staging buffer. A record that ages past its limit there cannot be
@@ -169,7 +170,8 @@ current design. A row whose test does not exist yet says so.
      - critical
      - Slots are given out at commit, when a record moves into a burst. The age check is made
        there, a dropped record takes no slot, and the burst's AW follows within 32 cycles.
-     - ``make test-top-age_long`` (age checked on every W beat) and ``make test-result``
+     - ``make test-top-age_long`` (age checked on every W beat) and ``make test-result``, both
+       pass
    * - R19
      - A burst's write response never comes. The ring writer waits for it forever, and
        re-enabling the ring waits for the outstanding bursts too, so the ring stays dead.
@@ -178,7 +180,7 @@ current design. A row whose test does not exist yet says so.
        ring with cause timeout, logs the burst's address and forgets the outstanding bursts.
        Late responses are counted as owed and ignored.
      - ``make test-result`` and ``make test-top-ring_errors`` (a withheld response halts the
-       ring, re-arming works and later frames arrive)
+       ring, re-arming works and later frames arrive), both pass
    * - R20
      - A frame aborts while the fine estimator still works on the frame before it, and a
        second abort follows before the first aborted frame's records are out. There is
@@ -186,14 +188,14 @@ current design. A row whose test does not exist yet says so.
      - major
      - The sequencer keeps aborted frames in a four-entry queue and hands each to the fine
        estimator when it is free. A new frame starts only while the queue has room.
-     - ``make test-top-abort_close`` (three aborted frames queued at once)
+     - ``make test-top-abort_close`` (three aborted frames queued at once), passes
    * - R21
      - The wrap sweep holds the table port for about 130 cycles while the estimator puts out
        deadline records at one per cycle. Table updates have nowhere to wait.
      - major
      - A four-record update queue, and ``res_ready_o`` low for at most ``Cfg.Pixels + 8``
        cycles once per sweep, never because of AXI backpressure.
-     - ``make test-result`` (asserted bound) and ``make test-top-sweep_stale``
+     - ``make test-result`` (asserted bound) and ``make test-top-sweep_stale``, both pass
    * - R22
      - The same-row merge of a bank queue compares two new requests against all 16 entries
        in the cycle they arrive, behind the lane FIFO and the bank hash. The path misses
@@ -217,3 +219,24 @@ current design. A row whose test does not exist yet says so.
      - ``make synth`` (met, every output from a flop), ``make test-top-registers``,
        ``make test-top-snapshot`` and ``make test-top-registers_header``. The number of
        wait states is not checked by a test.
+   * - R24
+     - The accumulator or the result store never answers a self-test request.
+       ``SELFTEST_STATUS.BUSY`` stays set, ``STATUS.IDLE`` stays low, and the block cannot
+       be enabled until reset.
+     - major
+     - Every step is bounded to 8,192 cycles. A timeout ends the self-test with DONE, the
+       pass bit of that step's check clear, TIMEOUT and STEP set and the SELF_TEST event
+       (Registers document, Self-test).
+     - ``make test-top-selftest_timeout``, passes: an answer held back in a maintenance step
+       and in a table step, an answer in the last cycle of the bound and one a cycle later
+   * - R25
+     - After a timeout the abandoned request is answered late, and the answer is taken for a
+       step of the next self-test or for a host maintenance request, so a broken unit passes
+       a later self-test.
+     - major
+     - The abandoned request keeps its port until it is closed, its answer is dropped, and
+       ``SELFTEST_STATUS.PENDING`` is set meanwhile. A new self-test waits for PENDING to
+       clear, and ``MAINT`` writes are refused.
+     - ``make test-top-selftest_timeout``, passes: a self-test started while PENDING was set
+       passes in full after the release, and a later host maintenance request reads back its
+       own data
