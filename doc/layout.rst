@@ -252,6 +252,64 @@ The worst setup paths run from the shot count input ``shot_i`` into the frame bo
 ``bmb_seq_frame``. The worst hold paths are reset removal and output flops driving their
 ports directly.
 
+The peak search
+~~~~~~~~~~~~~~~
+
+Measured with ``make pnr UNIT=bmb_peak`` on the peak search of this release, with
+``NUM_CORES=2`` on a machine shared with other builds, so the wall time is only a guide.
+Detailed routing started from 4,015 violations and ended with none.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - ``bmb_peak``
+     - Unit
+   * - Unrouted signal nets
+     - 0 of 31,927
+     -
+   * - Violations after detailed routing
+     - 0
+     -
+   * - Worst setup slack, slow corner (WC)
+     - 319.6
+     - ps
+   * - Worst hold slack, slow corner (WC)
+     - 34.3
+     - ps
+   * - Worst setup slack, fast corner (BC)
+     - 792.4
+     - ps
+   * - Worst hold slack, fast corner (BC)
+     - 29.1
+     - ps
+   * - Total negative slack, both checks, both corners
+     - 0.0
+     - ps
+   * - Endpoints
+     - 2,781
+     -
+   * - Standard cells after routing (without fill, decap and tap cells)
+     - 31,963
+     -
+   * - Standard cell area after routing
+     - 4,287.3
+     - µm²
+   * - Core
+     - 102.9 × 102.9 (40.5% used)
+     - µm
+   * - Pins with a minimum and a maximum delay
+     - 5,336 of 5,336 (``clk_i`` aside)
+     -
+   * - Wall time of the flow
+     - 2 h 43 min
+     -
+
+The worst setup paths at the slow corner run from the step counter of ``bmb_peak_finish``
+into the partial products of its squaring multiplier. The worst hold paths are scan word
+inputs into the low-bin register and the stages of the expectation multiplier.
+
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
@@ -264,9 +322,13 @@ are in ``PNR_UNITS`` and run with ``make pnr UNIT=<unit>`` as they stand.
 
    * - Unit
      - Why it was not run, and what to expect
-   * - ``bmb_peak``, ``bmb_fine``, ``bmb_result``
-     - Larger than ``bmb_regs`` before mapping, so each is expected to take longer than its
-       2 h 23 min. ``bmb_fine`` keeps both fine buffers in flops.
+   * - ``bmb_fine``, ``bmb_result``
+     - Larger than ``bmb_peak`` before mapping (about 78,000 and 62,000 cells in
+       ``make synth``), so each is expected to take longer than its 2 h 43 min.
+       ``bmb_fine`` keeps both fine buffers in flops.
+   * - ``bmb_regs``
+     - The register unit of this release, with the self-test step bound and the new
+       counters, has not been laid out. The table above is of an older version.
    * - ``bmb_ingress``
      - The largest unit (the window table with four read ports and the loss counters), too
        large for one run on these machines.
@@ -289,12 +351,14 @@ Measured with ``make gate-reset UNIT=bmb_regs`` on the routed netlist of the reg
 layout above: 8 of the 10 outputs are X before reset, and all 10 (3,604 bits) are known four
 cycles after reset. ``make gate-reset UNIT=bmb_seq`` on the sequencer's layout: 11 of the
 20 outputs are X before reset, and all 20 (266 bits) are known four cycles after reset.
+``make gate-reset UNIT=bmb_peak`` on the peak search's layout: 4 of the 5 outputs are X
+before reset, and all 5 (71 bits) are known four cycles after reset.
 
 What is not covered
 -------------------
 
-* Only ``bmb_regs`` (before this release's register changes) and ``bmb_seq`` have a clean
-  layout, and the block has never been assembled from the units. Paths that cross from one unit into another are covered only by
+* Only ``bmb_peak``, ``bmb_seq`` and ``bmb_regs`` (before this release's register changes)
+  have a clean layout, and the block has never been assembled from the units. Paths that cross from one unit into another are covered only by
   the 30% budget on each side.
 * Parasitics are extracted at one RC corner and used for both timing corners.
 * The macros are timed with the placeholder ``fakeram7`` models. The run stops at the final
