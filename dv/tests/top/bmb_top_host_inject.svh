@@ -796,146 +796,209 @@
     bit [79:0] mask = maint_mask();
     string outcome_text = "";
     int unsigned counts[16];
-    reset_block();
-    wait_cleared();
-    reg_write("EVENT_ENABLE", 32'hFFFF);
-    clear_status(32'hFFFF);
-    pop_vectors(counts);
 
-    // Fields of the injection registers, written while idle (writes are allowed at any time)
-    expect_taken("INJECT_ADDR", 32'hFFFF_FFFF, 32'h0007_07FF);
-    expect_taken("INJECT_FLIP", 32'hFFFF_FFFF, 32'hFFFF_FFFF);
-    expect_taken("INJECT_FLIP_HIGH", 32'hFFFF_FFFF, 32'h0000_007F);
-    expect_taken("INJECT_FOLD", 32'hFFFF_FFFF, 32'h0000_3FFF);
-    expect_taken("INJECT_CTRL", 32'hFFFF_FFFE, 32'h0000_0030);
-    reg_write("INJECT_CTRL", 0);
+    // Each part runs in a fork of its own, because Verilator writes a fork branch as a C++
+    // function of its own. Inlined into one function, the test took GCC many minutes.
+    fork
+      begin
+        reset_block();
+        wait_cleared();
+        reg_write("EVENT_ENABLE", 32'hFFFF);
+        clear_status(32'hFFFF);
+        pop_vectors(counts);
 
-    // The word all cases use, written clean and its code read back
-    arm_data = ArmPattern & mask;
-    hi_maint_write(ArmBank, ArmRow, arm_data, "reference write");
-    hi_clean_read(ArmBank, ArmRow, arm_data, arm_check, "reference write");
-    arm_expect_stored(ArmBank, ArmRow, arm_data, arm_check, 0, 0, 0, 1'b0, "reference write");
-    for (int index = 0; index < int'(per_slice); index += 1)
-      if (index inside {3, 6, 7, 9, 19}) begin
-        hi_measure_data_column(0, index);
-        hi_measure_data_column(1, index);
+        // Fields of the injection registers, written while idle (writes are allowed at any time)
+        expect_taken("INJECT_ADDR", 32'hFFFF_FFFF, 32'h0007_07FF);
+        expect_taken("INJECT_FLIP", 32'hFFFF_FFFF, 32'hFFFF_FFFF);
+        expect_taken("INJECT_FLIP_HIGH", 32'hFFFF_FFFF, 32'h0000_007F);
+        expect_taken("INJECT_FOLD", 32'hFFFF_FFFF, 32'h0000_3FFF);
+        expect_taken("INJECT_CTRL", 32'hFFFF_FFFE, 32'h0000_0030);
+        reg_write("INJECT_CTRL", 0);
+
+        // The word all cases use, written clean and its code read back
+        arm_data = ArmPattern & mask;
+        hi_maint_write(ArmBank, ArmRow, arm_data, "reference write");
+        hi_clean_read(ArmBank, ArmRow, arm_data, arm_check, "reference write");
+        arm_expect_stored(ArmBank, ArmRow, arm_data, arm_check, 0, 0, 0, 1'b0, "reference write");
+        for (int index = 0; index < int'(per_slice); index += 1)
+          if (index inside {3, 6, 7, 9, 19}) begin
+            hi_measure_data_column(0, index);
+            hi_measure_data_column(1, index);
+          end
+        hi_measure_fold_column(2);
+        hi_measure_fold_column(rows + 1);
       end
-    hi_measure_fold_column(2);
-    hi_measure_fold_column(rows + 1);
+    join
 
-    // Writes to another row or bank leave the arm pending; the write to its own word is
-    // altered once
-    hi_arm(ArmBank, ArmRow, 1, MacroWidth'(1) << 9, 0);
-    hi_maint_write(ArmBank, ArmRow ^ 1, '0, "another row");
-    hi_maint_write(ArmBank ^ 4, ArmRow, '0, "another bank");
-    hi_clean_read(ArmBank, ArmRow ^ 1, '0, check, "another row while armed");
-    hi_clean_read(ArmBank ^ 4, ArmRow, '0, check, "another bank while armed");
-    arm_read_ctrl(32'h10 | InjectArm, "after writes to other words");
-    arm_case("single data bit", ArmBank, ArmRow, arm_data, arm_check, 1, MacroWidth'(1) << 9, 0);
-    arm_case("single check bit", ArmBank, ArmRow, arm_data, arm_check, 2,
-             MacroWidth'(1) << (per_slice + 4), 0);
-    arm_case("double", ArmBank, ArmRow, arm_data, arm_check, 0,
-             (MacroWidth'(1) << 7) | (MacroWidth'(1) << 19), 0);
-    arm_case("folded row bit", ArmBank, ArmRow, arm_data, arm_check, 1, 0, 14'(1) << 2);
-    arm_case("folded bank bit", ArmBank, ArmRow, arm_data, arm_check, 0, 0, 14'(1) << (rows + 1));
-    arm_case("bit above the check bits", ArmBank, ArmRow, arm_data, arm_check, 0,
-             MacroWidth'(1) << (MacroWidth - 6), 0);
+    fork
+      begin
+        // Writes to another row or bank leave the arm pending; the write to its own word is
+        // altered once
+        hi_arm(ArmBank, ArmRow, 1, MacroWidth'(1) << 9, 0);
+        hi_maint_write(ArmBank, ArmRow ^ 1, '0, "another row");
+        hi_maint_write(ArmBank ^ 4, ArmRow, '0, "another bank");
+        hi_clean_read(ArmBank, ArmRow ^ 1, '0, check, "another row while armed");
+        hi_clean_read(ArmBank ^ 4, ArmRow, '0, check, "another bank while armed");
+        arm_read_ctrl(32'h10 | InjectArm, "after writes to other words");
+        fork
+          begin
+            arm_case("single data bit", ArmBank, ArmRow, arm_data, arm_check, 1, MacroWidth'(1) << 9, 0);
+          end
+        join
+        fork
+          begin
+            arm_case("single check bit", ArmBank, ArmRow, arm_data, arm_check, 2,
+                     MacroWidth'(1) << (per_slice + 4), 0);
+          end
+        join
+        fork
+          begin
+            arm_case("double", ArmBank, ArmRow, arm_data, arm_check, 0,
+                     (MacroWidth'(1) << 7) | (MacroWidth'(1) << 19), 0);
+          end
+        join
+        fork
+          begin
+            arm_case("folded row bit", ArmBank, ArmRow, arm_data, arm_check, 1, 0, 14'(1) << 2);
+          end
+        join
+        fork
+          begin
+            arm_case("folded bank bit", ArmBank, ArmRow, arm_data, arm_check, 0, 0, 14'(1) << (rows + 1));
+          end
+        join
+        fork
+          begin
+            arm_case("bit above the check bits", ArmBank, ArmRow, arm_data, arm_check, 0,
+                     MacroWidth'(1) << (MacroWidth - 6), 0);
+          end
+        join
+      end
+    join
 
-    // An ARM write while the arm is pending: taken, and still one altered write
-    hi_arm(ArmBank, ArmRow, 0, MacroWidth'(1) << 3, 0);
-    apb.write(reg_addr("INJECT_CTRL", 0), InjectArm, slverr);
-    if (slverr) fail("ARM write while an arm is pending refused");
-    arm_case("ARM written twice", ArmBank, ArmRow, arm_data, arm_check, 0, MacroWidth'(1) << 3, 0);
-
-    // ARM written 0 while pending: nothing is altered
-    hi_arm(ArmBank, ArmRow, 0, MacroWidth'(1) << 3, 0);
-    reg_write("INJECT_CTRL", 0);
-    arm_read_ctrl(0, "disarmed");
-    hi_maint_write(ArmBank, ArmRow, arm_data, "write after a disarm");
-    arm_expect_stored(ArmBank, ArmRow, arm_data, arm_check, 0, 0, 0, 1'b0, "write after a disarm");
-
-    // When ARM falls after a maintenance write set up at edge T
-    arm_calibrate(clear_offset, sram_first);
-    if (clear_offset >= 5) begin
-      // An ARM write set up at T - 2, with the arm already pending: one injection
-      hi_arm(ArmBank, ArmRow, 0, MacroWidth'(1) << 3, 0);
-      reads.delete();
-      arm_timed(-2, reads, seen, slverr, sram_offset);
-      if (slverr) fail("ARM write before GO refused");
-      arm_settle("ARM write while pending, just before GO", 1'b1, 1'b0, arm_after);
-
-      // Every ARM write between GO and two cycles after the clear, PSLVERR low. From the
-      // write that meets the clear on, ARM must end set with the next write altered (the
-      // exact cycles of the meeting are judged in test-top-host_inject_meet). Before it,
-      // between the altered write and the clear, the specification does not say whether
-      // the write re-arms, so only the rule that ARM set means a pending injection is
-      // checked.
-      for (int offset = 3; offset <= clear_offset + 1; offset++) begin
-        bit decided = offset >= clear_offset - 2;
+    fork
+      begin
+        // An ARM write while the arm is pending: taken, and still one altered write
         hi_arm(ArmBank, ArmRow, 0, MacroWidth'(1) << 3, 0);
-        reads.delete();
-        arm_timed(offset, reads, seen, slverr, sram_offset);
-        if (slverr) fail($sformatf("ARM write set up at T+%0d refused", offset));
-        arm_settle($sformatf("ARM write set up at T+%0d", offset), decided, 1'b1, arm_after);
-        outcome_text = {outcome_text, $sformatf(" T+%0d:%0d", offset, arm_after)};
+        apb.write(reg_addr("INJECT_CTRL", 0), InjectArm, slverr);
+        if (slverr) fail("ARM write while an arm is pending refused");
+        fork
+          begin
+            arm_case("ARM written twice", ArmBank, ArmRow, arm_data, arm_check, 0, MacroWidth'(1) << 3, 0);
+          end
+        join
+
+        // ARM written 0 while pending: nothing is altered
+        hi_arm(ArmBank, ArmRow, 0, MacroWidth'(1) << 3, 0);
+        reg_write("INJECT_CTRL", 0);
+        arm_read_ctrl(0, "disarmed");
+        hi_maint_write(ArmBank, ArmRow, arm_data, "write after a disarm");
+        arm_expect_stored(ArmBank, ArmRow, arm_data, arm_check, 0, 0, 0, 1'b0, "write after a disarm");
       end
-      $display("FIGURE host_inject_arm ARM after an ARM write set up at each edge (1 re-armed, 0 merged):%s",
-               outcome_text);
-    end
+    join
 
-    // The self-test drives the injection itself. An arm pending when it starts, on bank 0
-    // row 2, which the self-test writes twice, is held back and applies afterwards.
-    hi_arm(0, 2, 0, MacroWidth'(1) << 6, 0);
-    reg_write("SELFTEST_CTRL", 32'h1);
-    reg_read("SELFTEST_STATUS", status);
-    if (!status[0]) fail($sformatf("SELFTEST_STATUS 0x%08h straight after GO", status));
-    arm_self_test_run("self-test with an arm pending on bank 0 row 2", status);
-    arm_read_ctrl(InjectArm, "after the self-test with an arm pending");
-    for (int row = 0; row < 3; row++) check_word_zero(0, row, "self-test with an arm pending");
-    hi_maint_write(0, 2, '0, "write after the self-test");
-    arm_read_ctrl(32'h0, "after the write that took the held arm");
-    maint_read(0, 2, read_data, check, status, syndrome, "held arm after the self-test");
-    if (status != (MaintDone | 32'h10) || syndrome[7:0] != hi_data_column[0][6] ||
-        syndrome[23:8] != 0)
-      fail($sformatf("write after the self-test: MAINT_STATUS 0x%08h syndrome 0x%06h, expected 0x%08h and column 0x%02h",
-                     status, syndrome, MaintDone | 32'h10, hi_data_column[0][6]));
-    hi_maint_write(0, 2, '0, "clean");
-    hi_clean_read(0, 2, '0, check, "clean after the held arm");
+    fork
+      begin
+        // When ARM falls after a maintenance write set up at edge T
+        fork
+          begin
+            arm_calibrate(clear_offset, sram_first);
+          end
+        join
+        if (clear_offset >= 5) begin
+          // An ARM write set up at T - 2, with the arm already pending: one injection
+          hi_arm(ArmBank, ArmRow, 0, MacroWidth'(1) << 3, 0);
+          reads.delete();
+          arm_timed(-2, reads, seen, slverr, sram_offset);
+          if (slverr) fail("ARM write before GO refused");
+          arm_settle("ARM write while pending, just before GO", 1'b1, 1'b0, arm_after);
 
-    // An arm written while the self-test runs, to bank 0 row 1 with a folded row bit: the
-    // writes are taken, the self-test passes, the arm applies afterwards
-    reg_write("SELFTEST_CTRL", 32'h1);
-    hi_arm(0, 1, 0, 0, 14'(1) << 2);
-    reg_read("SELFTEST_STATUS", status);
-    if (!status[0]) fail($sformatf("SELFTEST_STATUS 0x%08h after the injection writes; they did not meet the self-test", status));
-    arm_self_test_run("self-test with an arm written while it runs", status);
-    arm_read_ctrl(InjectArm, "after the self-test with an arm written while it ran");
-    for (int row = 0; row < 3; row++) check_word_zero(0, row, "self-test with an arm written while it ran");
-    hi_maint_write(0, 1, '0, "write after the self-test");
-    arm_read_ctrl(32'h0, "after the write that took the arm");
-    maint_read(0, 1, read_data, check, status, syndrome, "arm written during the self-test");
-    if (status != (MaintDone | 32'h1000) || syndrome[7:0] != hi_fold_column[0][2] ||
-        syndrome[23:8] != 0)
-      fail($sformatf("write after the self-test: MAINT_STATUS 0x%08h syndrome 0x%06h, expected 0x%08h and fold column 0x%02h",
-                     status, syndrome, MaintDone | 32'h1000, hi_fold_column[0][2]));
-    hi_maint_write(0, 1, '0, "clean");
-    hi_clean_read(0, 1, '0, check, "clean after the arm");
+          // Every ARM write between GO and two cycles after the clear, PSLVERR low. From the
+          // write that meets the clear on, ARM must end set with the next write altered (the
+          // exact cycles of the meeting are judged in test-top-host_inject_meet). Before it,
+          // between the altered write and the clear, the specification does not say whether
+          // the write re-arms, so only the rule that ARM set means a pending injection is
+          // checked.
+          for (int offset = 3; offset <= clear_offset + 1; offset++) begin
+            bit decided = offset >= clear_offset - 2;
+            hi_arm(ArmBank, ArmRow, 0, MacroWidth'(1) << 3, 0);
+            reads.delete();
+            arm_timed(offset, reads, seen, slverr, sram_offset);
+            if (slverr) fail($sformatf("ARM write set up at T+%0d refused", offset));
+            arm_settle($sformatf("ARM write set up at T+%0d", offset), decided, 1'b1, arm_after);
+            outcome_text = {outcome_text, $sformatf(" T+%0d:%0d", offset, arm_after)};
+          end
+          $display("FIGURE host_inject_arm ARM after an ARM write set up at each edge (1 re-armed, 0 merged):%s",
+                   outcome_text);
+        end
+      end
+    join
 
-    // Reset disarms: the power-up clear writes the armed word clean
-    hi_arm(ArmBank, ArmRow, 0, MacroWidth'(1) << 3, 0);
-    reset_block();
-    wait_cleared();
-    arm_read_ctrl(32'h0, "after reset");
-    hi_clean_read(ArmBank, ArmRow, '0, check, "armed word after reset and the power-up clear");
+    fork
+      begin
+        // The self-test drives the injection itself. An arm pending when it starts, on bank 0
+        // row 2, which the self-test writes twice, is held back and applies afterwards.
+        hi_arm(0, 2, 0, MacroWidth'(1) << 6, 0);
+        reg_write("SELFTEST_CTRL", 32'h1);
+        reg_read("SELFTEST_STATUS", status);
+        if (!status[0]) fail($sformatf("SELFTEST_STATUS 0x%08h straight after GO", status));
+        arm_self_test_run("self-test with an arm pending on bank 0 row 2", status);
+        arm_read_ctrl(InjectArm, "after the self-test with an arm pending");
+        for (int row = 0; row < 3; row++) check_word_zero(0, row, "self-test with an arm pending");
+        hi_maint_write(0, 2, '0, "write after the self-test");
+        arm_read_ctrl(32'h0, "after the write that took the held arm");
+        maint_read(0, 2, read_data, check, status, syndrome, "held arm after the self-test");
+        if (status != (MaintDone | 32'h10) || syndrome[7:0] != hi_data_column[0][6] ||
+            syndrome[23:8] != 0)
+          fail($sformatf("write after the self-test: MAINT_STATUS 0x%08h syndrome 0x%06h, expected 0x%08h and column 0x%02h",
+                         status, syndrome, MaintDone | 32'h10, hi_data_column[0][6]));
+        hi_maint_write(0, 2, '0, "clean");
+        hi_clean_read(0, 2, '0, check, "clean after the held arm");
+      end
+    join
 
-    // Maintenance reads report in their response only (Accumulator, ECC)
-    reg_read("ECC_CORRECTED", data);
-    reg_read("ECC_UNCORRECTABLE", status);
-    if (data != 0 || status != 0)
-      fail($sformatf("ECC_CORRECTED %0d ECC_UNCORRECTABLE %0d after maintenance reads alone", data, status));
-    reg_read("ERRLOG_KIND", data);
-    if (data != 0) fail($sformatf("ERRLOG_KIND 0x%08h after maintenance reads alone", data));
-    final_checks(1'b1);
+    fork
+      begin
+        // An arm written while the self-test runs, to bank 0 row 1 with a folded row bit: the
+        // writes are taken, the self-test passes, the arm applies afterwards
+        reg_write("SELFTEST_CTRL", 32'h1);
+        hi_arm(0, 1, 0, 0, 14'(1) << 2);
+        reg_read("SELFTEST_STATUS", status);
+        if (!status[0]) fail($sformatf("SELFTEST_STATUS 0x%08h after the injection writes; they did not meet the self-test", status));
+        arm_self_test_run("self-test with an arm written while it runs", status);
+        arm_read_ctrl(InjectArm, "after the self-test with an arm written while it ran");
+        for (int row = 0; row < 3; row++) check_word_zero(0, row, "self-test with an arm written while it ran");
+        hi_maint_write(0, 1, '0, "write after the self-test");
+        arm_read_ctrl(32'h0, "after the write that took the arm");
+        maint_read(0, 1, read_data, check, status, syndrome, "arm written during the self-test");
+        if (status != (MaintDone | 32'h1000) || syndrome[7:0] != hi_fold_column[0][2] ||
+            syndrome[23:8] != 0)
+          fail($sformatf("write after the self-test: MAINT_STATUS 0x%08h syndrome 0x%06h, expected 0x%08h and fold column 0x%02h",
+                         status, syndrome, MaintDone | 32'h1000, hi_fold_column[0][2]));
+        hi_maint_write(0, 1, '0, "clean");
+        hi_clean_read(0, 1, '0, check, "clean after the arm");
+      end
+    join
+
+    fork
+      begin
+        // Reset disarms: the power-up clear writes the armed word clean
+        hi_arm(ArmBank, ArmRow, 0, MacroWidth'(1) << 3, 0);
+        reset_block();
+        wait_cleared();
+        arm_read_ctrl(32'h0, "after reset");
+        hi_clean_read(ArmBank, ArmRow, '0, check, "armed word after reset and the power-up clear");
+
+        // Maintenance reads report in their response only (Accumulator, ECC)
+        reg_read("ECC_CORRECTED", data);
+        reg_read("ECC_UNCORRECTABLE", status);
+        if (data != 0 || status != 0)
+          fail($sformatf("ECC_CORRECTED %0d ECC_UNCORRECTABLE %0d after maintenance reads alone", data, status));
+        reg_read("ERRLOG_KIND", data);
+        if (data != 0) fail($sformatf("ERRLOG_KIND 0x%08h after maintenance reads alone", data));
+        final_checks(1'b1);
+      end
+    join
   endtask
 
   // When ARM falls after a maintenance write whose GO is set up at edge T: the first read
@@ -990,57 +1053,71 @@
     bit slverr;
     bit arm_after;
     string matrix = "";
-    reset_block();
-    wait_cleared();
-    arm_data = ArmPattern & maint_mask();
-    hi_maint_write(ArmBank, ArmRow, arm_data, "reference write");
-    hi_clean_read(ArmBank, ArmRow, arm_data, arm_check, "reference write");
-    arm_calibrate(clear_offset, sram_first);
+
+    // Each part runs in a fork of its own, as in test_host_inject_arm
+    fork
+      begin
+        reset_block();
+        wait_cleared();
+        arm_data = ArmPattern & maint_mask();
+        hi_maint_write(ArmBank, ArmRow, arm_data, "reference write");
+        hi_clean_read(ArmBank, ArmRow, arm_data, arm_check, "reference write");
+        arm_calibrate(clear_offset, sram_first);
+      end
+    join
     if (clear_offset < 5) return;
 
-    // What a read at each of the three edges after an ARM write shows, for writes set up
-    // from three edges before the meeting to one after it, one read per experiment
-    for (int offset = clear_offset - 5; offset <= clear_offset - 1; offset++) begin
-      if (offset < 3) continue;
-      matrix = {matrix, $sformatf(" write T+%0d reads", offset)};
-      for (int read = offset + 2; read <= offset + 4; read++) begin
+    fork
+      begin
+        // What a read at each of the three edges after an ARM write shows, for writes set up
+        // from three edges before the meeting to one after it, one read per experiment
+        for (int offset = clear_offset - 5; offset <= clear_offset - 1; offset++) begin
+          if (offset < 3) continue;
+          matrix = {matrix, $sformatf(" write T+%0d reads", offset)};
+          for (int read = offset + 2; read <= offset + 4; read++) begin
+            hi_arm(ArmBank, ArmRow, 0, MacroWidth'(1) << 3, 0);
+            reads.delete();
+            reads.push_back(read);
+            arm_timed(offset, reads, seen, slverr, sram_offset);
+            if (slverr) fail($sformatf("ARM write set up at T+%0d refused", offset));
+            matrix = {matrix, $sformatf(" T+%0d:%0d", read, seen[0])};
+            arm_settle($sformatf("ARM write set up at T+%0d, read at T+%0d", offset, read), 1'b0,
+                       1'b0, arm_after);
+          end
+          matrix = {matrix, ";"};
+        end
+        $display("FIGURE host_inject_meet ARM as reads see it after an ARM write (clear first seen at T+%0d):%s",
+                 clear_offset, matrix);
+      end
+    join
+
+    fork
+      begin
+        // The meeting: reads at T + c and T + c + 2 in one experiment, at T + c + 1 in another
         hi_arm(ArmBank, ArmRow, 0, MacroWidth'(1) << 3, 0);
         reads.delete();
-        reads.push_back(read);
-        arm_timed(offset, reads, seen, slverr, sram_offset);
-        if (slverr) fail($sformatf("ARM write set up at T+%0d refused", offset));
-        matrix = {matrix, $sformatf(" T+%0d:%0d", read, seen[0])};
-        arm_settle($sformatf("ARM write set up at T+%0d, read at T+%0d", offset, read), 1'b0,
-                   1'b0, arm_after);
+        reads.push_back(clear_offset);
+        reads.push_back(clear_offset + 2);
+        arm_timed(clear_offset - 2, reads, seen, slverr, sram_offset);
+        if (slverr) fail("ARM write meeting the clear refused");
+        $display("FIGURE host_inject_meet ARM write set up at T+%0d, meeting the clear: ARM %0d at T+%0d and %0d at T+%0d",
+                 clear_offset - 2, seen[0], clear_offset, seen[1], clear_offset + 2);
+        if (seen[0] != 1'b1 || seen[1] != 1'b1)
+          fail($sformatf("ARM write meeting the clear: ARM reads %0d at T+%0d and %0d at T+%0d, expected 1 (the pending arm) at both",
+                         seen[0], clear_offset, seen[1], clear_offset + 2));
+        arm_settle("ARM write meeting the clear", 1'b1, 1'b1, arm_after);
+        hi_arm(ArmBank, ArmRow, 0, MacroWidth'(1) << 3, 0);
+        reads.delete();
+        reads.push_back(clear_offset + 1);
+        arm_timed(clear_offset - 2, reads, seen, slverr, sram_offset);
+        $display("FIGURE host_inject_meet ARM write meeting the clear: ARM %0d at T+%0d", seen[0],
+                 clear_offset + 1);
+        if (seen[0] != 1'b1)
+          fail($sformatf("ARM write meeting the clear: ARM reads %0d at T+%0d, expected 1",
+                         seen[0], clear_offset + 1));
+        arm_settle("ARM write meeting the clear", 1'b1, 1'b1, arm_after);
       end
-      matrix = {matrix, ";"};
-    end
-    $display("FIGURE host_inject_meet ARM as reads see it after an ARM write (clear first seen at T+%0d):%s",
-             clear_offset, matrix);
-
-    // The meeting: reads at T + c and T + c + 2 in one experiment, at T + c + 1 in another
-    hi_arm(ArmBank, ArmRow, 0, MacroWidth'(1) << 3, 0);
-    reads.delete();
-    reads.push_back(clear_offset);
-    reads.push_back(clear_offset + 2);
-    arm_timed(clear_offset - 2, reads, seen, slverr, sram_offset);
-    if (slverr) fail("ARM write meeting the clear refused");
-    $display("FIGURE host_inject_meet ARM write set up at T+%0d, meeting the clear: ARM %0d at T+%0d and %0d at T+%0d",
-             clear_offset - 2, seen[0], clear_offset, seen[1], clear_offset + 2);
-    if (seen[0] != 1'b1 || seen[1] != 1'b1)
-      fail($sformatf("ARM write meeting the clear: ARM reads %0d at T+%0d and %0d at T+%0d, expected 1 (the pending arm) at both",
-                     seen[0], clear_offset, seen[1], clear_offset + 2));
-    arm_settle("ARM write meeting the clear", 1'b1, 1'b1, arm_after);
-    hi_arm(ArmBank, ArmRow, 0, MacroWidth'(1) << 3, 0);
-    reads.delete();
-    reads.push_back(clear_offset + 1);
-    arm_timed(clear_offset - 2, reads, seen, slverr, sram_offset);
-    $display("FIGURE host_inject_meet ARM write meeting the clear: ARM %0d at T+%0d", seen[0],
-             clear_offset + 1);
-    if (seen[0] != 1'b1)
-      fail($sformatf("ARM write meeting the clear: ARM reads %0d at T+%0d, expected 1",
-                     seen[0], clear_offset + 1));
-    arm_settle("ARM write meeting the clear", 1'b1, 1'b1, arm_after);
+    join
     final_checks(1'b1);
   endtask
 
