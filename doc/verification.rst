@@ -1507,6 +1507,19 @@ Targets
      - M0015, M0029
    * - ``test-top-ring_wrap``
      - M0026
+   * - ``test-top-selftest``
+     - M0031
+   * - ``test-top-selftest_timeout``
+     - M0032, M0033
+
+M0031 to M0033 were drawn from the self-test's new lines with ``--since``. M0032 and M0033
+first named ``test-top-selftest``, which never reaches a timeout, and now name the timeout
+test. M0032 stops the step counter, and the timeout test kills it when DONE never comes.
+In a mutation run on a loaded machine that took 965 s, because the test went on after the
+missing DONE until its cycle watchdog. It now ends at the first missing DONE. M0033 drops the self-test's own injection while an
+abandoned request is pending. It survives the timeout test, which turns the design's
+assertions off while it holds the table answer and does not judge the late write's fault,
+and it is listed in ``dv/mutants/known_survivors.tsv``.
 
 M0015 removes the reset of the sequencer's scan tracker. It shows only when the power-up
 state leaves the tracker running with no scan seen and the scan engine idle, which the
