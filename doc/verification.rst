@@ -1339,8 +1339,12 @@ failure. Note that ``make test`` compiles the default build with ``-O1`` and a m
 with ``-O0``, which changes the C++ optimization and nothing in the model. Every other test
 runs once on an unmutated copy before the rows, all of them sharing one build folder. A
 mutation run passes ``MUTANT=1``, which compiles the top-level simulator without
-C++ optimization, and empties ``TB_TOP_KNOWN_FAIL``, so no known failure hides a kill. The
-unit testbenches keep their optimization. Compiled without it, the accumulator's three
+C++ optimization, and empties ``TB_TOP_KNOWN_FAIL``, so no known failure hides a kill. A
+row also passes ``TB_TOP_ONLY`` with the names of its own top-level tests, so its simulator
+has a process for those tests alone and Verilator drops the tasks of every other test. A
+row compiled with every test took over 900 s on one core once the host injection tests were
+in, and the runner stopped every top-level row at its time-out. The baselines compile every
+test. The unit testbenches keep their optimization. Compiled without it, the accumulator's three
 builds took 152 s instead of 250 s on one core, but one run of its testbench then took
 126 s, and ``test-accum`` makes four runs.
 

@@ -146,11 +146,27 @@ def slang_check(args, copy, log):
     return run_cmd(cmd, log, args.timeout)
 
 
-def make_cmd(args, target, copy, build, cores):
+def make_cmd(args, target, copy, build, cores, only=()):
     # No known failure is excused in a mutation run, so any failing check kills
-    return shlex.split(args.make) + ["--no-print-directory", target, f"RTL={copy}",
-                                     f"BUILD={build}", f"NPROC={cores}", "MUTANT=1",
-                                     "TB_TOP_KNOWN_FAIL="]
+    cmd = shlex.split(args.make) + ["--no-print-directory", target, f"RTL={copy}",
+                                    f"BUILD={build}", f"NPROC={cores}", "MUTANT=1",
+                                    "TB_TOP_KNOWN_FAIL="]
+    if only:
+        cmd.append("TB_TOP_ONLY=" + " ".join(only))
+    return cmd
+
+
+def top_tests(targets):
+    """Names in run_test of the top-level targets, so a row compiles only its own tests."""
+    names = set()
+    for target in targets:
+        if target.startswith("test-top-"):
+            name = target[len("test-top-"):]
+            for build in ("small-", "wide-"):
+                if name.startswith(build):
+                    name = name[len(build):]
+            names.add(name)
+    return sorted(names)
 
 
 class Outcome:
@@ -182,8 +198,9 @@ def run_row(args, row, baseline_ok, builds, cores):
         start = time.monotonic()
         if slang_check(args, copy, log) != 0:
             return Outcome(row, "build-error", time.monotonic() - start, note="slang")
+        only = top_tests(row["targets"])
         for name in sorted({builds[t] for t in row["targets"] if builds[t]}):
-            code = run_cmd(make_cmd(args, name, copy, build, cores), log, args.timeout)
+            code = run_cmd(make_cmd(args, name, copy, build, cores, only), log, args.timeout)
             if code is None:
                 return Outcome(row, "timeout", time.monotonic() - start, note=name)
             if code != 0:
@@ -193,7 +210,7 @@ def run_row(args, row, baseline_ok, builds, cores):
         # The targets in turn; the first failure kills
         start = time.monotonic()
         for target in row["targets"]:
-            code = run_cmd(make_cmd(args, target, copy, build, cores), log, args.timeout)
+            code = run_cmd(make_cmd(args, target, copy, build, cores, only), log, args.timeout)
             if code is None:
                 return Outcome(row, "timeout", build_seconds, time.monotonic() - start, target)
             if code != 0:

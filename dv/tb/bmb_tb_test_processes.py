@@ -1,7 +1,11 @@
 #!/usr/bin/env python3
 """One process of the top-level testbench per entry of run_test, written from its case statement.
 
-Usage: bmb_tb_test_processes.py TESTS_SVH OUTPUT_SVH
+With --only, only the named tests get a process, so Verilator drops every other test's
+tasks; a mutation row compiles the testbench for its own tests that way. The others then
+end in run_test's default entry.
+
+Usage: bmb_tb_test_processes.py [--only "NAME ..."] TESTS_SVH OUTPUT_SVH
 """
 
 import re
@@ -96,10 +100,22 @@ def write_processes(items, default, source, out):
 
 
 def main():
-    if len(sys.argv) != 3:
+    args = sys.argv[1:]
+    only = None
+    if len(args) == 4 and args[0] == "--only":
+        only = args[1].split()
+        args = args[2:]
+    if len(args) != 2 or (only is not None and not only):
         sys.exit(__doc__.strip().splitlines()[-1])
-    source, output = sys.argv[1], sys.argv[2]
+    source, output = args
     items, default = read_cases(source)
+    if only is not None:
+        known = {name for labels, _ in items for name in labels}
+        unknown = sorted(set(only) - known)
+        if unknown:
+            sys.exit(f"{source}: run_test has no entry for {' '.join(unknown)}")
+        items = [(labels, statement) for labels, statement in items
+                 if any(name in only for name in labels)]
     with open(output, "w", encoding="utf-8") as out:
         write_processes(items, default, source.split("/")[-1], out)
 

@@ -121,7 +121,7 @@ target that measured it.
 
 | Target (requirement) | Measured | Make target |
 |---|---|---|
-| No event lost at two events every cycle through a full 400-shot coarse phase | 0 dropped of 900,000 for uniform, one bin, every pixel in one bin, one pixel over all bins, strides 1 to 64, periodic, sunlight and retroreflector (670,498 counted clips); the same zero drops in the small and the wide build | `make test-top-throughput`, `make test-top-small-throughput`, `make test-top-wide-throughput` |
+| No event lost at two events every cycle through a full 400-shot coarse phase | 0 dropped of 900,000 for uniform, one bin, every pixel in one bin, one pixel over all bins, strides 1 to 64, periodic, sunlight and retroreflector (670,498 counted clips); the same zero drops in the small build (retroreflector 674,339 clips) and the wide build (658,152 clips) | `make test-top-throughput`, `make test-top-small-throughput`, `make test-top-wide-throughput` |
 | Coarse-to-fine turnaround for 128 pixels at most 16,384 cycles | 8,226 cycles | `make test-top-turnaround` |
 | Range within 2 mm of the NumPy model on 10,000 single-target pixels | worst 0.573 mm over 10,112 pixels (12,635 returns). 9,974 pixels make every decision as the model does, worst 0.573 mm against it; 33 pixels (64 returns) pass only with the ambient moved one background step (see below), worst 0.524 mm against that model | `make test-fine` |
 | Range of full-block frames against the NumPy model | worst 0.544 mm over 290 pixels, of which 114 pass only with the moved ambient (worst 0.541 mm) and 176 agree with the unmoved model (worst 0.544 mm); small build worst 0.540 mm over 166 pixels, wide build 0.550 mm over 289 | `make test-top-model`, `make test-top-small-model`, `make test-top-wide-model` |
