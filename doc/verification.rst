@@ -1730,8 +1730,8 @@ Run time of CI
 ~~~~~~~~~~~~~~
 
 Measured with ``.ci/run`` on a fresh clone, on an idle eight-core machine with 24 GB, with
-an empty ``HOME``. It took 1,767 s (29 min 27 s) from start to end, against 2,951 s for
-the previous version of the runners.
+an empty ``HOME``. It took 2,574 s (42 min 54 s) from start to end, including about three
+minutes to install NumPy and SciPy into the virtual environment.
 
 .. list-table::
    :header-rows: 1
@@ -1741,29 +1741,29 @@ the previous version of the runners.
      - Wall time
      - Note
    * - ``make lint``
-     - 4 s
+     - 8 s
      - nine steps side by side
    * - ``make test``
-     - 1,011 s
-     - 54 tests passed. The default build's compile took 765 s, and every test of that
-       build waits for it. The jobs ran tests for 31% of their wall time.
+     - 1,535 s
+     - 79 tests passed. The six builds were done 835 s after the start, the three top-level
+       builds at four compile jobs each. The jobs ran tests for 52% of their wall time.
    * - ``make elab``
-     - 6 s
+     - 11 s
      -
    * - ``make mutants``
-     - 732 s
-     - 30 rows, eight at a time
+     - 994 s
+     - 33 rows, eight at a time, each top-level row compiled with its own tests alone in
+       about 100 s
    * - ``make mutant-proofs``
-     - 134 s
+     - 185 s
      - beside the test stage, so it adds no wall time
 
-CI met the half hour with 33 s to spare, which leaves no room for coverage and formal.
-The default build's compile was the long pole, because Verilator put every test into one
-coroutine function of about 100,000 lines and GCC compiled it in one job. Each test now has
-a process of its own (Environment), which cut ``make build-top-0`` to between a quarter and
-a half of its wall time (Where the time goes). ``.ci/run`` has not been run since, so the
-stage times above are from before that change. The rows of ``make mutants`` could also use
-the cores that wait during the test stage's compiles, which is not done.
+CI misses the half hour. The three top-level compiles are still the longest steps of the
+test stage, even with a process per test (Environment), because the small and wide builds
+are now compiled with ``-O1`` and the host injection tests add much generated code. The
+tests of the accumulator rows of ``make mutants`` compile the accumulator's testbench three
+times, about 360 s a row. The rows could also use the cores that wait during the test
+stage's compiles, which is not done.
 
 The ``-Wall`` pass waives SYNCASYNCNET, because every assertion's ``disable iff (!rst_ni)``
 reads the reset synchronously. The reset-use pass (``lint-reset-<build>``) defines

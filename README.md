@@ -141,8 +141,8 @@ target that measured it.
 | 450 MHz in ASAP7 (slow corner, before placement) | met: worst setup slack +56.8 ps (result store, the wrap sweep's time to the table's stale marks), 0 failing endpoints of 47,048; every output from a flop; 362,484 cells, 128,193 um^2 with 27 macros; worst slack and cells of every unit in the report | `make synth` |
 | Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | `bmb_seq` of this release clean: 0 unrouted nets, 0 violations, worst setup +446.0 ps (WC) and +1,077.3 ps (BC), worst hold +17.1 ps (WC) and +18.8 ps (BC), 6,515 cells, 843 um^2. `bmb_peak` clean: 0 unrouted nets, 0 violations, worst setup +319.6 ps (WC) and +792.4 ps (BC), worst hold +34.3 ps (WC) and +29.1 ps (BC), 31,963 cells, 4,287 um^2. `bmb_regs` as it stood before the register changes of the last two releases clean: worst setup +564.4 ps (WC), worst hold +37.0 ps (BC), 32,872 cells. Other units not laid out | `make pnr UNIT=bmb_seq`, `make pnr UNIT=bmb_peak`, `make pnr UNIT=bmb_regs` |
 | Every output of a laid-out unit known after reset from an all-X start, gate level | `bmb_seq`: all 20 outputs (266 bits) known; `bmb_peak`: all 5 outputs (71 bits) known; `bmb_regs`: all 10 outputs (3,604 bits) known | `make gate-reset UNIT=bmb_seq`, `make gate-reset UNIT=bmb_peak`, `make gate-reset UNIT=bmb_regs` |
-| Every deliberate test bug killed or proved equivalent, at most two waived by argument | 30 rows: 26 killed, 2 proved equivalent (M0029, M0030), 2 waived by argument (M0008, M0010), 0 known survivors | `make mutants`, `make mutant-proofs` |
-| CI within half an hour on eight cores | 1,767 s: lint 4 s, test 1,011 s (54 tests), elab 6 s, mutants 732 s, proofs 134 s beside the tests | `.ci/run` |
+| Every deliberate test bug killed or proved equivalent, at most two waived by argument | 33 rows: 28 killed, 2 proved equivalent (M0029, M0030), 2 waived by argument (M0008, M0010), 1 known survivor (M0033) | `make mutants`, `make mutant-proofs` |
+| CI within half an hour on eight cores | not met: 2,574 s on a fresh clone with an empty HOME: lint 8 s, test 1,535 s (79 tests, the three top-level compiles 835 s), elab 11 s, mutants 994 s (33 rows), proofs 185 s beside the tests | `.ci/run` |
 
 The accuracy comparison accepts a record that matches the model with the ambient moved by
 one background step where the floored fixed-point background falls on the other side of a
@@ -221,4 +221,8 @@ decision (see the fine estimator's Testbench files section). The range must stil
   Not covered).
 - `rtl/bmb_regs.sv` has 620 lines of logic before its assertions, over the 600 at which the
   other files were split.
-- CI_STATUS
+- `.ci/run` took 2,574 s (42 min 54 s) on an idle eight-core machine, over the half hour:
+  the test stage 1,535 s, of which 835 s were the three top-level compiles, and the
+  mutants 994 s. The small and wide builds now run the corner, model, campaign and
+  throughput tests with C++ optimization, and the host injection tests added much
+  generated code. Coverage and formal are not in CI yet.
