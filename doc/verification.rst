@@ -1760,9 +1760,9 @@ minutes to install NumPy and SciPy into the virtual environment.
 
 CI misses the half hour. The three top-level compiles are still the longest steps of the
 test stage, even with a process per test (Environment), because the small and wide builds
-are now compiled with ``-O1`` and the host injection tests add much generated code. The
-tests of the accumulator rows of ``make mutants`` compile the accumulator's testbench three
-times, about 360 s a row. The rows could also use the cores that wait during the test
+are now compiled with ``-O1`` and the host injection tests add much generated code. Each
+accumulator row of ``make mutants`` compiles the accumulator's testbench three times, about
+360 s a row. The rows could also use the cores that wait during the test
 stage's compiles, which is not done.
 
 The ``-Wall`` pass waives SYNCASYNCNET, because every assertion's ``disable iff (!rst_ni)``
