@@ -73,24 +73,20 @@ def mismatch_field(model_returns, hw_returns):
     return None
 
 
-def walk_index(intensity):
-    value = min(int(math.floor(intensity)), 8191)
-    if value <= 0:
-        return 0
-    lead = value.bit_length() - 1
-    return min(4 * lead + (((4 * value) >> lead) & 3), 63)
+def walk_index(model, intensity):
+    return min(model.log_index(min(int(math.floor(intensity)), 8191)), model.WALK_ENTRIES - 1)
 
 
-def decisions_agree(model_returns, hw_returns):
+def decisions_agree(model, model_returns, hw_returns):
     """Every field but the range matches, and so does the walk index taken from the intensity."""
     if len(model_returns) != len(hw_returns):
         return False
-    for model, hw in zip(model_returns, hw_returns):
-        if model["merged"] != hw["merged"] or model["confidence"] != hw["confidence"]:
+    for expected, hw in zip(model_returns, hw_returns):
+        if expected["merged"] != hw["merged"] or expected["confidence"] != hw["confidence"]:
             return False
-        if abs(model["intensity"] - hw["intensity"]) > 1.0:
+        if abs(expected["intensity"] - hw["intensity"]) > 1.0:
             return False
-        if walk_index(model["intensity"]) != walk_index(hw["intensity"]):
+        if walk_index(model, expected["intensity"]) != walk_index(model, hw["intensity"]):
             return False
     return True
 
@@ -156,7 +152,7 @@ def main():
             continue
         # Range error against the unmoved model wherever its decisions agree, also when the
         # pixel then passes only with the moved ambient
-        if decisions_agree(model_returns, hw_returns):
+        if decisions_agree(model, model_returns, hw_returns):
             agreeing += 1
             worst_agreeing = max(worst_agreeing, range_error(model_returns, hw_returns))
         result = matches(model_returns, hw_returns)
