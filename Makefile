@@ -97,6 +97,16 @@ mutant-proofs:
 	TMPDIR=/tmp $(PYTHON) dv/mutants/prove_mutants.py --table dv/mutants/mutants.tsv --rtl $(RTL) \
 	  --build $(BUILD)/mutant_proofs --yosys $(YOSYS) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
+# Formal proofs: every SymbiYosys proof under dv/formal, FORMAL_JOBS at a time, or the ones in
+# FORMAL_NAMES (doc/verification.rst, Formal proofs)
+FORMAL_JOBS  ?= $(NPROC)
+FORMAL_NAMES ?=
+
+.PHONY: formal
+formal:
+	TMPDIR=/tmp $(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) \
+	  $(FORMAL_NAMES)
+
 clean:
 	rm -rf $(BUILD)
 
