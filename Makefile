@@ -74,6 +74,22 @@ test:
 	  --durations $(TEST_DURATIONS) \
 	  --inputs-hash $(INPUTS_HASH) $(if $(TEST_RECORD),--record $(TEST_RECORD)) $(TESTS)
 
+# Coverage of the last make test run, merged from the data file each test left in
+# $(BUILD)/coverage (doc/verification.rst, Coverage). Tests are not rerun. A unit named in
+# COVERAGE_KNOWN_SHORT, with its reason in COVERAGE_REASON_<unit>, is reported below the
+# target but does not fail.
+COVERAGE_TARGET      := 90
+COVERAGE_KNOWN_SHORT ?=
+
+.PHONY: coverage
+coverage:
+	$(PYTHON) dv/coverage/coverage_report.py --build $(BUILD) --rtl $(RTL) \
+	  --verilator-coverage $(VERILATOR_COVERAGE) --target $(COVERAGE_TARGET) \
+	  --exclusions dv/coverage/exclusions.tsv --cover-points dv/coverage/cover_points.tsv \
+	  --build-of "top-small-%=1 top-wide-%=2 top-%=0" \
+	  $(foreach unit,$(COVERAGE_KNOWN_SHORT),--known-short "$(unit)=$(COVERAGE_REASON_$(unit))") \
+	  $(TESTS)
+
 # Mutation testing: the rows of dv/mutants/mutants.tsv, each compiled once from a mutated
 # copy of rtl/ and run against its own target, MUTANT_JOBS rows at a time on NPROC cores.
 # The runner gets a plain "make", not $(MAKE), so that make -n only prints this line.
