@@ -1315,6 +1315,152 @@ exist. The word-0
 read meets a sweep only as often as the test aims one at it, and the record path is never
 marked in the update queue on purpose.
 
+Coverage
+--------
+
+Every test simulator of ``make test`` is compiled with Verilator's ``--coverage-line`` and
+``--coverage-user``, so the tests collect coverage as they run and no separate coverage
+run is needed. A mutation build (``MUTANT=1``) and lint are compiled without it, and
+``make test COVERAGE=0`` turns it off. ``dv/coverage/coverage.vlt`` switches off the line
+points of the testbench, the models and the generated test processes. It leaves the cover
+points alone, because Verilator's ``coverage_off`` does not touch user coverage. Each test
+writes ``build/coverage/test-<name>.dat`` through ``+verilator+coverage+file+``. A test of
+several runs (``test-accum``, ``test-fine``, ``test-result``, ``test-top-reset_first``) writes
+one file per run under ``build/coverage/parts/`` and merges them into its own file at the
+end. A run removes its old file before it starts, so a run that ends early leaves nothing
+behind that could pass for its data.
+
+``make coverage`` then merges the files of every test in ``TESTS`` with
+``verilator_coverage`` and reports the block and each unit. It does not rerun tests.
+
+What is counted
+~~~~~~~~~~~~~~~
+
+Verilator 5.052 writes three kinds of point for our flags. Each carries its file, its first
+line, the lines it stands for (its line set, ``S`` in ``coverage.dat``), its instance
+(``h``) and a comment (``o``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - Type
+     - Comment
+     - Written for
+   * - ``line``
+     - ``block``
+     - the straight-line statements of a process or a branch
+   * - ``line``
+     - ``case``, ``elsif``, ``if``, ``else``
+     - each case item, and the arms of an ``if`` with an ``else if`` chain
+   * - ``branch``
+     - ``if``, ``else``
+     - the two arms of any other ``if``, also where the ``else`` is not written
+   * - ``branch``
+     - ``cond_then``, ``cond_else``
+     - the two arms of ``?:``
+   * - ``user``
+     - the label
+     - each ``cover property``; a covergroup bin is of type ``covergroup``, named by its
+       group, coverpoint and bin
+
+A branch is one arm of a decision: every point of type ``branch`` and every point of type
+``line`` other than ``block``. It is hit when its count is not zero. A line is a source
+line in the line set of a line or branch point. It is hit when one of the points that hold
+it has a count above zero. So a line with a condition and its one statement is hit only
+when that statement ran.
+
+Only files of ``rtl/`` count. Lines between ```ifndef SYNTHESIS`` and its ```endif`` are
+left out by rule, because that code holds the assertions and is never taped out. A point
+belongs to the unit whose instance holds it, so a shared module such as ``bmb_fifo``
+counts to each unit that instantiates it. In the top-level testbench the units are the
+instances ``u_ingress``, ``u_accum``, ``u_peak``, ``u_fine``, ``u_seq``, ``u_result`` and
+``u_regs`` of ``bmb_tcspc``. The design instance ``dut`` of ``tb_accum``, ``tb_fine`` and
+``tb_result`` counts to its unit as well. Several instances of one module inside a unit
+(the eight banks, the two ingress lanes) count once, and a line or branch is hit when any of
+them hit it. The top module and the modules it holds outside the units (``u_rst_sync``)
+count to the block only. The block's figures are those of every unit and the top together,
+so a shared module counts once per unit in them too. A point in ``rtl/`` that belongs to no
+unit and is not under the top fails the target.
+
+The target is 90% of lines and 90% of branches in the block and in each unit, compared
+exactly on the counts.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with three tab-separated columns:
+kind, where and reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - Kind
+     - Where
+     - Leaves out
+   * - ``line``
+     - ``rtl/<file>:<line>``
+     - that source line in every unit
+   * - ``branch``
+     - ``rtl/<file>:<line>``
+     - every branch that starts on that line, and the lines that only those branches hold
+       (for example the default arm of a full case)
+   * - ``point``
+     - a name of ``dv/coverage/cover_points.tsv``
+     - an unreachable cover point
+
+An exclusion that matches nothing fails the target, so the file cannot keep rows for code
+that has moved or gone. Note that a line number that moves onto other code still matches,
+so a change to an excluded line needs its row checked by hand.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are cover properties and covergroups of the testbench,
+bound into the design (``dv/tb/bmb_tb_cover.sv``), and are listed in
+``dv/coverage/cover_points.tsv`` with the columns name, builds and description. The name is
+the property's label, or a covergroup's ``group.coverpoint`` or ``group.coverpoint.bin``
+(then every bin below it must be hit). Builds is ``any`` or a list of ``0``, ``1`` and
+``2``. A point with a list must be hit in each of those builds, counted over the top-level
+tests of that build (``top-small-`` is build 1, ``top-wide-`` build 2, every other
+``top-`` test build 0). A point of ``any`` may be hit by any test, the unit tests
+included. A listed point that is missed, or is missing from the database, fails the
+target.
+
+Report
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - File under ``build/coverage/``
+     - Contents
+   * - ``merged.dat``
+     - the merged database of every test
+   * - ``report.txt``
+     - lines and branches hit, total and percentage of the block and each unit, with a
+       verdict, the exclusions and the cover points
+   * - ``annotated/``
+     - the sources with the count of every point (``verilator_coverage --annotate``)
+   * - ``holes_<unit>.txt``
+     - the missed lines and branches of one unit with their source text, counted by file
+       first (``holes_top.txt`` for the top module)
+
+The target fails when a test left no data file, when a test did not pass in the last
+``make test`` (``build/logs/results.tsv``), on a data line it cannot parse, on a missing or
+unparsed row of ``report.txt``, below 90% and on a missed cover point.
+
+A unit whose shortfall is known and explained can be listed in ``COVERAGE_KNOWN_SHORT`` in
+the ``Makefile``, with its reason in ``COVERAGE_REASON_<unit>``, as the test stage does for
+known failures. Its row reads ``KNOWN``, and the target prints the shortfall and the reason
+but does not fail on it. A listed unit that meets the target prints a note to take it off
+the list. No unit is listed at present.
+
+The figures of this version have not been recorded yet. ``make coverage`` after a full
+``make test`` gives them in ``build/coverage/report.txt``.
+
 Mutation testing
 ----------------
 

@@ -107,6 +107,7 @@ path, and `make mutant-proofs` needs eqy and SymbiYosys.
 |---|---|
 | `make lint` | Verilator `-Wall`, a Verilator pass with `SYNTHESIS` defined that fails on any synchronous use of an asynchronous reset, and slang, on each of the three builds (waivers in `dv/lint/verilator.vlt`, each with its reason) |
 | `make test` | every unit and top-level test (list in `dv/tests/Makefile.inc`) |
+| `make coverage` | line and branch coverage of the block and each unit, merged from the data files of the last `make test`, and the test plan's cover points; fails below 90% (exclusions in `dv/coverage/exclusions.tsv`, `doc/verification.rst`, Coverage) |
 | `make elab` | Yosys reads the default build and fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each compiled once and run against its own test, `MUTANT_JOBS` at a time (`doc/verification.rst`, Mutation testing) |
 | `make mutant-proofs` | the equivalence proofs behind waived test bugs, `dv/mutants/proofs/`, side by side |
