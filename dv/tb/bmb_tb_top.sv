@@ -91,6 +91,19 @@ module bmb_tb_top;
 
   bind fakeram7_128x64 bmb_tb_ram_hook u_tb_ram_hook ();
 
+  bind bmb_tcspc bmb_tb_cover #(
+    .Cfg(Cfg)
+  ) u_tb_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .rst_n     (rst_n),
+    .clip_valid(clip_valid),
+    .clip      (clip),
+    .res_valid (res_valid),
+    .res       (res),
+    .res_ready (res_ready)
+  );
+
   // Environment
   bmb_tb_spad    spad;
   bmb_tb_marker  markers;
