@@ -55,6 +55,8 @@ A run with ``+verilator+noassert`` keeps the design's assertions off throughout.
    * - ``dv/tb/bmb_tb_ram_hook.sv``
      - Hook bound into every ``fakeram7_128x64`` model, so a test can flip, peek, poke and
        stick address bits of the table's macros without naming their hierarchy
+   * - ``dv/tb/bmb_tb_cover.sv``
+     - Cover properties of the test plan, bound into ``bmb_tcspc`` (Cover points)
    * - ``dv/tests/top/bmb_top_table.svh``
      - The tests of the last-good table, the sweep, the record age and the self-test
    * - ``dv/tests/top/bmb_top_tests.svh``, ``bmb_top_directed.svh``
@@ -1161,57 +1163,157 @@ coroutine function described under Where the time goes. ``make build-top-0 NPROC
 Cover points
 ------------
 
-The ``COVER`` lines count what each run reached. Counts below are from the runs above.
+The cover points of the test plan are cover properties in ``dv/tb/bmb_tb_cover.sv``, which
+the testbench binds into ``bmb_tcspc`` as ``u_tb_cover``. They read the design's internal
+signals through hierarchical names. A simulator compiled with ``--coverage-user``
+(``make build-top-0 TB_TOP_VFLAGS=--coverage-user``) counts every property and writes the
+counts to the file given with ``+verilator+coverage+file+<file>``
+(``TB_TOP_PLUSARGS``). Without the flag the properties are not compiled. In the database a
+point is a ``v_user`` point whose comment is the property's label, so ``verilator_coverage``
+shows ``cover_queue_full`` at ``bmb_tb_top.u_dut.u_tb_cover.cover_queue_full``.
+``dv/coverage/cover_points.tsv`` lists every label with the builds in which it must be hit,
+and ``dv/coverage/exclusions.tsv`` would hold a point that cannot be hit, with its reason.
+No point is excluded at present.
+
+The points on the banks are an OR over the eight banks. A forward is split by the lanes
+whose events the queue head carries, which the bank does not record. So the module keeps a
+tag of its own beside every request of a bank, set from the lane that pushed it, merged as
+the queue merges entries and carried down the read, syndrome and correct stages. A
+same-word pair, both lanes' events of one cycle on one word, enters as one request and
+counts as both lanes, as does an entry that took merges from both lanes. "Clips on both
+lanes in one cycle" is an add of the hold stage that carries a same-word pair and adds at
+least 2 to the clip count.
+
+An abort by a marker jump is counted as backward when the marker's distance from the
+previous marker, modulo 2^16, has its top bit set, and as forward otherwise. A held frame
+timestamp is the running frame, an entry of the abort queue, the frame of a half job or the
+frame in the fine estimator.
 
 .. list-table::
    :header-rows: 1
-   :widths: 35 40 25
+   :widths: 30 30 28 12
 
-   * - Cover point
-     - Where
-     - Reached
-   * - each reject cause
-     - ``test-top-smoke`` (parity, window, phase, fine), ``test-top-small-smoke`` (pixel)
-     - yes, all five
-   * - each phase boundary with events in the marker's cycle
-     - structured streams in ``test-top-throughput`` and the retroreflector of
-       ``test-top-corners``
-     - coarse, gap, fine start and frame end
-   * - lane merge (both lanes on one word)
-     - ``test-top-throughput``, ``test-top-corners``, ``test-top-clip_fine``
-     - yes
-   * - forwarding and write-back hold
-     - inside the accumulator, not visible on the ports; the one_bin and retroreflector
-       streams need them to lose nothing
-     - not counted at the top
-   * - scan slot under load
-     - one_bank stream while the previous frame is estimated
-     - yes, no deadline missed
-   * - each ECC kind
-     - ``test-top-ecc`` (corrected, double); address errors only in ``make test-accum``
-     - corrected and double
-   * - each interrupt class
-     - threshold and overflow in ``test-top-ring``, error in ``test-top-registers``,
-       ``test-top-irq_clear``, ``test-top-ring`` and ``test-top-marker_timeout``
-     - self-test not reached
-   * - full interrupt queue
+   * - Point
+     - Property
+     - Test expected to hit it
+     - Builds
+   * - return in the first coarse bin
+     - ``cover_first_coarse_bin``
+     - ``test-top-corners``, ``test-top-two_bin``
+     - any
+   * - return in the last coarse bin
+     - ``cover_last_coarse_bin``
+     - ``test-top-corners``, ``test-top-two_bin``
+     - any
+   * - two targets in one coarse bin, two returns
+     - ``cover_two_returns_one_window``
+     - ``test-top-corners``
+     - any
+   * - two targets in one coarse bin, merged
+     - ``cover_merged_return``
+     - ``test-top-corners``
+     - any
+   * - saturated bin
+     - ``cover_saturated_bin``
+     - ``test-top-corners``, ``test-top-clip_fine``
+     - any
+   * - ECC error during the peak search
+     - ``cover_ecc_in_search``
+     - ``test-top-ecc_mid_search``, ``test-top-ecc``
+     - any
+   * - reset in the fine phase with a lost marker
+     - ``cover_reset_fine_lost_marker``
+     - ``test-top-reset_fine_lost_marker``, ``test-top-reset``
+     - any
+   * - forward from the read stage, lane 0, lane 1, both lanes
+     - ``cover_forward_read_lane0``, ``cover_forward_read_lane1``,
+       ``cover_forward_read_both``
+     - ``test-top-throughput``, ``test-top-corners``
+     - any
+   * - forward from the syndrome stage, lane 0, lane 1, both lanes
+     - ``cover_forward_syndrome_lane0``, ``cover_forward_syndrome_lane1``,
+       ``cover_forward_syndrome_both``
+     - ``test-top-throughput``, ``test-top-corners``
+     - any
+   * - forward from the correct stage, lane 0, lane 1, both lanes
+     - ``cover_forward_correct_lane0``, ``cover_forward_correct_lane1``,
+       ``cover_forward_correct_both``
+     - ``test-top-throughput``, ``test-top-corners``
+     - any
+   * - forward into the hold stage, lane 0, lane 1, both lanes
+     - ``cover_forward_hold_lane0``, ``cover_forward_hold_lane1``,
+       ``cover_forward_hold_both``
+     - ``test-top-throughput``, ``test-top-corners``
+     - any
+   * - same-row merge in a bank queue
+     - ``cover_queue_merge``
+     - ``test-top-throughput``
+     - any
+   * - full bank queue
+     - ``cover_queue_full``
+     - ``test-top-single_bank``, ``test-top-throughput``
+     - any
+   * - clips on both lanes in one cycle
+     - ``cover_clip_both_lanes``
+     - ``test-top-corners``, ``test-top-throughput``
+     - any
+   * - the scan's guaranteed slot under full traffic
+     - ``cover_scan_slot_full_traffic``
+     - ``test-top-throughput``, ``test-top-single_bank``
+     - any
+   * - abort by a backward jump, a forward jump, the marker timeout
+     - ``cover_abort_jump_back``, ``cover_abort_jump_forward``,
+       ``cover_abort_marker_timeout``
+     - ``test-top-abort``, ``test-top-abort_phases``, ``test-top-marker_timeout``
+     - any
+   * - LG error words STALE, CORRUPT, EMPTY, NO-SNAPSHOT
+     - ``cover_word_stale``, ``cover_word_corrupt``, ``cover_word_empty``,
+       ``cover_word_no_snapshot``
+     - ``test-top-sweep_stale``, ``test-top-table_inject``, ``test-top-registers``,
+       ``test-top-snapshot``
+     - any
+   * - full ring, ring wrap
+     - ``cover_ring_full``, ``cover_ring_wrap``
+     - ``test-top-ring``, ``test-top-ring_wrap``
+     - any
+   * - SLVERR, DECERR, response timeout
+     - ``cover_ring_slverr``, ``cover_ring_decerr``, ``cover_ring_response_timeout``
+     - ``test-top-ring_errors``, ``test-top-ring``
+     - any
+   * - full interrupt queue with LOST
+     - ``cover_irq_full_lost``
      - ``test-top-registers``
-     - yes
-   * - ring full
-     - ``test-top-ring``
-     - yes
-   * - burst at the ring end or a 4 KB boundary
-     - ``test-top-ring`` (ring end), longer runs (4 KB)
-     - yes
-   * - backpressure on every channel
-     - AW, W and B from the memory, scan (estimator), res; APB waits only on LOSS
-     - res never stalled in these runs
-   * - reset in each phase
-     - ``test-top-reset``, ``test-top-reset_fine_lost_marker``
-     - idle, coarse, gap, fine
-   * - clamped windows moved to abut
-     - ``test-top-two_bin``
-     - both edges
+     - any
+   * - each interrupt class
+     - ``cover_irq_threshold``, ``cover_irq_overflow``, ``cover_irq_error``,
+       ``cover_irq_self_test``
+     - ``test-top-ring``, ``test-top-registers``, ``test-top-selftest``
+     - any
+   * - sweep marks a queued record, a table entry, a held frame timestamp
+     - ``cover_sweep_queued_record``, ``cover_sweep_table_entry``,
+       ``cover_sweep_frame_timestamp``
+     - ``test-top-age_long``, ``test-top-sweep_stale``, ``test-top-sweep``
+     - any
+   * - each self-test pass bit
+     - ``cover_selftest_pass_0`` to ``cover_selftest_pass_5``
+     - ``test-top-selftest``
+     - any
+   * - self-test timeout
+     - ``cover_selftest_timeout``
+     - ``test-top-selftest_timeout``
+     - any
+   * - each build
+     - ``cover_build_default``, ``cover_build_small``, ``cover_build_wide``
+     - ``test-top-smoke``, ``test-top-small-smoke``, ``test-top-wide-smoke``
+     - 0, 1, 2
+
+The third column names the tests whose stimulus, as read from their code, should reach each
+point. These counts have not been read from a database yet. The compile of the default build
+with ``--coverage-user`` (``make build-top-0 TB_TOP_VFLAGS=--coverage-user NPROC=2``) was
+stopped before it finished, so no test has run with the properties and no point is known to
+be hit. For the same reason no directed test has been written for a missing point. The
+module has so far passed only Verilator's lint pass over the testbench top in the default
+and small builds, with and without ``--coverage-user``.
 
 Known failures
 --------------
