@@ -1,5 +1,5 @@
 # Bamberg-TCSPC: lint, elaboration, tests and mutation testing.
-#   make lint test elab mutants mutant-proofs   what CI runs (.ci/run)
+#   make lint test coverage elab formal mutants mutant-proofs   what CI runs (.ci/run)
 # BUILD is the output folder (git-ignored); RTL is the RTL folder, which mutation runs point
 # at a mutated copy. Tests are listed in dv/tests/Makefile.inc.
 
@@ -78,17 +78,24 @@ test:
 # copy of rtl/ and run against its own target, MUTANT_JOBS rows at a time on NPROC cores.
 # The runner gets a plain "make", not $(MAKE), so that make -n only prints this line.
 # A target that passed in make test on the same sources (results in $(BUILD)/logs) needs no
-# baseline run. MUTANT_RECORD=<file> writes the measured row times.
+# baseline run. MUTANT_RECORD=<file> writes the measured row times. The rows share their
+# C++ objects through ccache in MUTANT_CCACHE when ccache is installed. MUTANT_WAIT=<file>
+# starts the rows beside a make test that runs while the file exists, and takes the
+# baselines after it (.ci/run).
 MUTANT_JOBS    ?= $(NPROC)
 MUTANT_TIMEOUT ?= 900
 MUTANT_IDS     ?=
 MUTANT_RECORD  ?=
+MUTANT_CCACHE  ?= $(if $(shell command -v ccache 2> /dev/null),$(BUILD)/ccache)
+MUTANT_WAIT    ?=
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --rtl $(RTL) \
 	  --build $(BUILD)/mutants --cores $(NPROC) --jobs $(MUTANT_JOBS) \
 	  --timeout $(MUTANT_TIMEOUT) --make make $(if $(MUTANT_IDS),--ids $(MUTANT_IDS)) \
 	  --test-results $(BUILD)/logs/results.tsv --inputs-hash $(INPUTS_HASH) \
+	  --verilator $(VERILATOR) $(if $(MUTANT_CCACHE),--ccache $(MUTANT_CCACHE)) \
+	  $(if $(MUTANT_WAIT),--wait-while $(MUTANT_WAIT)) \
 	  $(if $(MUTANT_RECORD),--record $(MUTANT_RECORD))
 
 # Equivalence proofs behind the waivers of mutants.tsv (dv/mutants/proofs/), all of them or

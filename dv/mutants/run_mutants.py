@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 """Runs the deliberate test bugs of mutants.tsv. Each row is applied to its own copy of rtl/
-under the build folder (never to the product RTL). The copy is compiled once through the
-build-<name> target of each of the row's targets, then the targets run against it with
-RTL=<copy> BUILD=<folder of the row> MUTANT=1. Rows run side by side, up to --jobs at a time,
-longest first by the measured seconds per target in --durations. Every target must pass on
-the unmutated sources first, either in the make test run whose results file (--test-results)
-carries the hash of the sources now (--inputs-hash) or in a baseline run here.
+in a tree of its own under the build folder (never to the product RTL), where the rest of
+the repository is linked. The copy is compiled once through the build-<name> target of each
+of the row's targets, then the targets run against it, with make started in the tree and
+RTL=rtl BUILD=build MUTANT=1. Rows run side by side, up to --jobs at a time, longest first
+by the measured seconds per target in --durations. Every target must pass on the unmutated
+sources, either in the make test run whose results file (--test-results) carries the hash of
+the sources now (--inputs-hash) or in a baseline run here. With --wait-while the rows start
+beside that make test and the baselines are taken once it has ended.
 
 The target column names one make target, or several separated by spaces when the row needs
 all of them to be caught. The row is killed when any of them fails.
@@ -33,6 +35,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 COLUMNS = ["id", "file", "line", "category", "old", "new", "target", "operator", "waiver"]
@@ -42,6 +45,8 @@ REPO = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 sys.path.insert(0, os.path.join(REPO, "dv", "tests"))
 from run_tests import read_durations  # noqa: E402
 PROOFS = os.path.join("dv", "mutants", "proofs")
+TREE_LINKS = ("Makefile", "dv", "sw")
+PAUSE = ""
 PROOF_KINDS = (".eqy", ".sby", ".ys")
 
 
@@ -86,19 +91,42 @@ CHILD_ENV = {key: value for key, value in os.environ.items()
              if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
 
 
-def run_cmd(cmd, log, timeout, cwd=REPO):
+def ccache_env(args):
+    """Environment of the rows' compiles with ccache, or of plain compiles without --ccache.
+    The base folder turns the trees' absolute paths into relative ones, and the sloppiness
+    lets the precompiled headers that Verilator makes and the fresh headers hit."""
+    if not args.ccache:
+        return {}
+    return {"OBJCACHE": "ccache", "CCACHE_DIR": os.path.abspath(args.ccache),
+            "CCACHE_BASEDIR": os.path.abspath(args.build), "CCACHE_MAXSIZE": "8G",
+            "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime"}
+
+
+def run_cmd(cmd, log, timeout, cwd=REPO, env=None):
     """Runs cmd in a process group of its own; returns its exit code or None on time-out."""
     log.write(f"$ {' '.join(shlex.quote(c) for c in cmd)}\n")
     log.flush()
     proc = subprocess.Popen(cmd, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-                            stdin=subprocess.DEVNULL, start_new_session=True, env=CHILD_ENV)
-    try:
-        return proc.wait(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(proc.pid, signal.SIGKILL)
-        proc.wait()
-        log.write(f"\n[run_mutants] stopped after {timeout:.0f} s of wall clock\n")
-        return None
+                            stdin=subprocess.DEVNULL, start_new_session=True,
+                            env={**CHILD_ENV, **(env or {})})
+    # Beside make test the rows run at the lowest priority and may hardly run at all, so the
+    # time-out counts only the wall clock after make test (PAUSE, the --wait-while file)
+    charged = 0.0
+    last = time.monotonic()
+    while True:
+        try:
+            return proc.wait(timeout=5)
+        except subprocess.TimeoutExpired:
+            pass
+        now = time.monotonic()
+        if not (PAUSE and os.path.exists(PAUSE)):
+            charged += now - last
+        last = now
+        if charged > timeout:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            log.write(f"\n[run_mutants] stopped after {timeout:.0f} s of wall clock\n")
+            return None
 
 
 def has_target(make, target):
@@ -114,13 +142,24 @@ def build_target(make, target):
     return name if has_target(make, name) else None
 
 
+def make_tree(folder, rtl):
+    """A tree of the repository in folder/tree with its own copy of rtl/ and links to the rest.
+    Every row builds from such a tree with RTL=rtl, so the generated C++ names the same paths
+    in every row and ccache can share all but the mutated code."""
+    tree = os.path.join(folder, "tree")
+    shutil.rmtree(tree, ignore_errors=True)
+    os.makedirs(tree)
+    for name in TREE_LINKS:
+        os.symlink(os.path.join(REPO, name), os.path.join(tree, name))
+    shutil.copytree(os.path.join(REPO, rtl), os.path.join(tree, "rtl"))
+    return tree
+
+
 def apply_row(row, rtl, copy):
-    """Copies rtl/ to copy and applies the row there. Returns (ok, message)."""
+    """Applies the row to copy, a copy of rtl/. Returns (ok, message)."""
     rel = os.path.relpath(os.path.join(REPO, row["file"]), os.path.join(REPO, rtl))
     if rel.startswith(".."):
         return False, f"{row['file']} is not under {rtl}/"
-    shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(os.path.join(REPO, rtl), copy)
     target = os.path.join(copy, rel)
     if not os.path.exists(target):
         return False, f"no file {row['file']}"
@@ -146,11 +185,15 @@ def slang_check(args, copy, log):
     return run_cmd(cmd, log, args.timeout)
 
 
-def make_cmd(args, target, copy, build, cores, only=()):
+def make_cmd(args, target, cores, only=()):
+    """The make command of a target, run from a tree (make_tree)."""
     # No known failure is excused in a mutation run, so any failing check kills
-    cmd = shlex.split(args.make) + ["--no-print-directory", target, f"RTL={copy}",
-                                    f"BUILD={build}", f"NPROC={cores}", "MUTANT=1",
-                                    "TB_TOP_KNOWN_FAIL="]
+    cmd = shlex.split(args.make) + ["--no-print-directory", target, "RTL=rtl", "BUILD=build",
+                                    f"NPROC={cores}", "MUTANT=1", "TB_TOP_KNOWN_FAIL="]
+    # Verilator joins the generated files into one per compile job, and a joined file holding
+    # the mutated code misses the cache whole, so the rows with ccache keep every file apart
+    if args.ccache:
+        cmd.append(f"VERILATOR={args.verilator} --output-groups {args.groups}")
     if only:
         cmd.append("TB_TOP_ONLY=" + " ".join(only))
     return cmd
@@ -178,17 +221,16 @@ class Outcome:
         self.note = note
 
 
-def run_row(args, row, baseline_ok, builds, cores):
+def run_row(args, row, baseline_ok, builds, cores, built):
     folder = os.path.abspath(os.path.join(args.build, row["id"]))
     os.makedirs(folder, exist_ok=True)
-    copy = os.path.join(folder, "rtl")
-    build = os.path.join(folder, "build")
-    shutil.rmtree(build, ignore_errors=True)
-    os.makedirs(build, exist_ok=True)
+    env = ccache_env(args)
     with open(os.path.join(folder, "run.log"), "w") as log:
         failing = [t for t in row["targets"] if not baseline_ok.get(t, True)]
         if failing:
             return Outcome(row, "baseline", note=" ".join(failing))
+        tree = make_tree(folder, args.rtl)
+        copy = os.path.join(tree, "rtl")
         ok, message = apply_row(row, args.rtl, copy)
         log.write(f"[run_mutants] {row['id']}: {message}\n")
         if not ok:
@@ -200,17 +242,18 @@ def run_row(args, row, baseline_ok, builds, cores):
             return Outcome(row, "build-error", time.monotonic() - start, note="slang")
         only = top_tests(row["targets"])
         for name in sorted({builds[t] for t in row["targets"] if builds[t]}):
-            code = run_cmd(make_cmd(args, name, copy, build, cores, only), log, args.timeout)
+            code = run_cmd(make_cmd(args, name, cores, only), log, args.timeout, tree, env)
             if code is None:
                 return Outcome(row, "timeout", time.monotonic() - start, note=name)
             if code != 0:
                 return Outcome(row, "build-error", time.monotonic() - start, note=name)
         build_seconds = time.monotonic() - start
+        built(row)
 
         # The targets in turn; the first failure kills
         start = time.monotonic()
         for target in row["targets"]:
-            code = run_cmd(make_cmd(args, target, copy, build, cores, only), log, args.timeout)
+            code = run_cmd(make_cmd(args, target, cores, only), log, args.timeout, tree, env)
             if code is None:
                 return Outcome(row, "timeout", build_seconds, time.monotonic() - start, target)
             if code != 0:
@@ -222,24 +265,23 @@ def run_baselines(args, targets, builds, jobs, cores):
     """Every target on one unmutated copy must pass, or its rows prove nothing. The targets
     share one build folder, so each simulator is compiled once."""
     folder = os.path.abspath(os.path.join(args.build, "baseline"))
-    copy = os.path.join(folder, "rtl")
-    build = os.path.join(folder, "build")
     shutil.rmtree(folder, ignore_errors=True)
-    os.makedirs(build)
-    shutil.copytree(os.path.join(REPO, args.rtl), copy)
+    tree = make_tree(folder, args.rtl)
+    env = ccache_env(args)
     logs = os.path.join(folder, "logs")
     os.makedirs(logs)
 
     # Builds first, one at a time, so parallel targets never wait on one another's compile
     with open(os.path.join(logs, "builds.log"), "w") as log:
         for name in sorted({builds[t] for t in targets if builds[t]}):
-            if run_cmd(make_cmd(args, name, copy, build, max(cores, 1) * max(jobs, 1)), log,
-                       args.timeout) != 0:
+            if run_cmd(make_cmd(args, name, max(cores, 1) * max(jobs, 1)), log, args.timeout,
+                       tree, env) != 0:
                 print(f"baseline: {name} does not build, log {log.name}", flush=True)
 
     def one(target):
         with open(os.path.join(logs, f"{target}.log"), "w") as log:
-            return target, run_cmd(make_cmd(args, target, copy, build, cores), log, args.timeout) == 0
+            return target, run_cmd(make_cmd(args, target, cores), log, args.timeout, tree,
+                                   env) == 0
 
     result = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -248,6 +290,98 @@ def run_baselines(args, targets, builds, jobs, cores):
             note = "passes" if ok else f"FAILS unmutated, log {logs}/{target}.log"
             print(f"baseline {target}: {note}", flush=True)
     return result
+
+
+def baselines(args, targets, builds, jobs, cores):
+    """Verdicts of the targets on the unmutated sources: from make test where it passed them
+    on the same sources, from a run here otherwise."""
+    start = time.monotonic()
+    result = passed_in_tests(args.test_results, args.inputs_hash, targets)
+    for target in sorted(result):
+        print(f"baseline {target}: passed in make test on the same sources "
+              f"({args.test_results})", flush=True)
+    remaining = [t for t in targets if t not in result]
+    if remaining:
+        result.update(run_baselines(args, remaining, builds, jobs, cores))
+    print(f"baseline: {len(remaining)} of {len(targets)} targets run, "
+          f"{time.monotonic() - start:.0f} s", flush=True)
+    return result
+
+
+def wait_for_tests(path):
+    """Waits while path exists, which .ci/run keeps while make test runs beside the rows."""
+    start = time.monotonic()
+    if os.path.exists(path):
+        print(f"baseline: waiting for make test to end ({path})", flush=True)
+    while os.path.exists(path):
+        time.sleep(5)
+    return time.monotonic() - start
+
+
+def free_megabytes():
+    for line in open("/proc/meminfo"):
+        if line.startswith("MemAvailable:"):
+            return int(line.split()[1]) // 1024
+    return 0
+
+
+class RowQueue:
+    """Hands out the rows in order. With ccache, a row waits until a row of its target has
+    been built, so that it finds that build's objects in the cache, and the rows of other
+    targets go ahead meanwhile."""
+
+    def __init__(self, rows, shared):
+        self.pending = list(rows)
+        self.shared = shared
+        self.started = set()
+        self.built = set()
+        self.ready = threading.Condition()
+
+    def take(self):
+        with self.ready:
+            while self.pending:
+                for row in self.pending:
+                    key = row["target"]
+                    if not self.shared or key in self.built or key not in self.started:
+                        self.pending.remove(row)
+                        self.started.add(key)
+                        return row
+                self.ready.wait()
+            return None
+
+    def mark_built(self, row):
+        with self.ready:
+            self.built.add(row["target"])
+            self.ready.notify_all()
+
+
+class MemoryGate:
+    """Holds back the start of a row until the machine has memory for it. A compile reaches
+    its peak some seconds after it starts, so every row started in the last minute counts
+    as taking its share already. With no row running the next one always starts."""
+
+    def __init__(self, reserve_mb, row_mb):
+        self.reserve_mb = reserve_mb
+        self.row_mb = row_mb
+        self.starts = []
+        self.running = 0
+        self.lock = threading.Lock()
+
+    def enter(self):
+        while True:
+            with self.lock:
+                now = time.monotonic()
+                self.starts = [t for t in self.starts if now - t < 60]
+                free = free_megabytes() - self.row_mb * len(self.starts)
+                if self.reserve_mb <= 0 or self.running == 0 or free >= self.reserve_mb:
+                    self.starts.append(now)
+                    self.running += 1
+                    return
+            time.sleep(2)
+
+    def leave(self):
+        with self.lock:
+            self.running -= 1
 
 
 def passed_in_tests(path, inputs_hash, targets):
@@ -307,8 +441,22 @@ def main():
     parser.add_argument("--durations", default="dv/mutants/durations.tsv",
                         help="measured seconds per target, for the order of the rows only")
     parser.add_argument("--record", default="", help="write this run's durations here")
+    parser.add_argument("--ccache", default="",
+                        help="ccache folder of the rows' C++ compiles (none: no ccache)")
+    parser.add_argument("--verilator", default="verilator")
+    parser.add_argument("--groups", type=int, default=0,
+                        help="joined C++ files of a row's build with --ccache (0: none)")
+    parser.add_argument("--wait-while", default="",
+                        help="make test runs beside the rows while this file exists: start the "
+                             "rows at once and take the baselines once it is gone")
+    parser.add_argument("--reserve-mb", type=int, default=4000,
+                        help="start a row only while this much memory stays available")
+    parser.add_argument("--row-mb", type=int, default=1500,
+                        help="memory counted for each row started in the last minute")
     args = parser.parse_args()
     os.chdir(REPO)
+    global PAUSE
+    PAUSE = os.path.abspath(args.wait_while) if args.wait_while else ""
     run_start = time.monotonic()
 
     rows = read_table(args.table)
@@ -328,18 +476,19 @@ def main():
     builds = {t: build_target(args.make, t) for t in targets}
     print(f"mutants: {len(rows)} rows, {jobs} at a time, {cores_per_row} cores each", flush=True)
 
+    if args.ccache and not shutil.which("ccache"):
+        print("mutants: ccache is not on PATH, the rows compile without it", flush=True)
+        args.ccache = ""
+    if args.ccache:
+        os.makedirs(args.ccache, exist_ok=True)
+        subprocess.run(["ccache", "--zero-stats"], env={**CHILD_ENV, **ccache_env(args)},
+                       stdout=subprocess.DEVNULL)
+
+    # Beside make test the baselines wait for its verdicts, and until then no row counts
     baseline_ok = {}
-    if not args.no_baseline:
-        start = time.monotonic()
-        baseline_ok = passed_in_tests(args.test_results, args.inputs_hash, targets)
-        for target in sorted(baseline_ok):
-            print(f"baseline {target}: passed in make test on the same sources "
-                  f"({args.test_results})", flush=True)
-        remaining = [t for t in targets if t not in baseline_ok]
-        if remaining:
-            baseline_ok.update(run_baselines(args, remaining, builds, jobs, cores_per_row))
-        print(f"baseline: {len(remaining)} of {len(targets)} targets run, "
-              f"{time.monotonic() - start:.0f} s", flush=True)
+    deferred = bool(args.wait_while) and not args.no_baseline
+    if not args.no_baseline and not deferred:
+        baseline_ok = baselines(args, targets, builds, jobs, cores_per_row)
 
     # Rows in the order of their measured cost, longest first, so the last ones are short
     durations = read_durations(args.durations, "run_mutants")
@@ -351,22 +500,59 @@ def main():
         print(f"mutants: no measured duration for {' '.join(unknown)}, their rows go first")
 
     outcomes = []
-    rows_start = time.monotonic()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_row, args, row, baseline_ok, builds, cores_per_row)
-                   for row in rows]
-        for future in concurrent.futures.as_completed(futures):
-            out = future.result()
-            outcomes.append(out)
-            row = out.row
+    queue = RowQueue(rows, bool(args.ccache))
+    gate = MemoryGate(args.reserve_mb, args.row_mb)
+    printing = threading.Lock()
+
+    def worker():
+        while (row := queue.take()) is not None:
+            gate.enter()
+            try:
+                out = run_row(args, row, baseline_ok, builds, cores_per_row, queue.mark_built)
+            finally:
+                gate.leave()
+                queue.mark_built(row)
             note = f", {out.note}" if out.note else ""
-            print(f"{row['id']} {out.verdict} (build {out.build_seconds:.0f} s, test "
-                  f"{out.test_seconds:.0f} s{note}) {row['file']}:{row['line']}", flush=True)
+            with printing:
+                outcomes.append(out)
+                print(f"{row['id']} {out.verdict} (build {out.build_seconds:.0f} s, test "
+                      f"{out.test_seconds:.0f} s{note}) {row['file']}:{row['line']}", flush=True)
+
+    rows_start = time.monotonic()
+    threads = [threading.Thread(target=worker) for _ in range(jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    if len(outcomes) != len(rows):
+        print(f"mutants: only {len(outcomes)} of {len(rows)} rows ended with a verdict")
+        return 1
     rows_seconds = time.monotonic() - rows_start
     busy = sum(out.build_seconds + out.test_seconds for out in outcomes)
     print(f"mutants: rows took {rows_seconds:.0f} s, {busy:.0f} s of row time "
           f"({100 * busy / max(1.0, jobs * rows_seconds):.0f}% of the jobs' wall time)",
           flush=True)
+    if args.ccache:
+        stats = subprocess.run(["ccache", "--print-stats"], env={**CHILD_ENV, **ccache_env(args)},
+                               capture_output=True, text=True).stdout.split("\n")
+        counts = dict(line.split("\t", 1) for line in stats if "\t" in line)
+        hits = sum(int(counts.get(key, 0)) for key in ("direct_cache_hit",
+                                                        "preprocessed_cache_hit"))
+        misses = int(counts.get("cache_miss", 0))
+        print(f"mutants: ccache {hits} hits, {misses} misses ({args.ccache})", flush=True)
+
+    if deferred:
+        waited = wait_for_tests(args.wait_while)
+        print(f"baseline: make test ended {waited:.0f} s after the last row", flush=True)
+        baseline_ok = baselines(args, targets, builds, jobs, cores_per_row)
+        for index, out in enumerate(outcomes):
+            failing = [t for t in out.row["targets"] if not baseline_ok.get(t, False)]
+            if failing:
+                outcomes[index] = Outcome(out.row, "baseline", out.build_seconds,
+                                          out.test_seconds, " ".join(failing))
+                print(f"{out.row['id']} baseline (was {out.verdict}): {' '.join(failing)} "
+                      "fails unmutated", flush=True)
+
     if args.record:
         write_durations(args.record, outcomes, jobs, cores_per_row)
         print(f"mutants: durations written to {args.record}")
