@@ -1321,7 +1321,7 @@ Mutation testing
 The mutants are deliberate test bugs. Each row of ``dv/mutants/mutants.tsv`` changes one
 line of the RTL (a flipped constant, a dropped reset, ``&&`` for ``||`` and so on) and names
 the test that exercises that line. ``make mutants`` applies every row to its own copy of
-``rtl/`` under ``build/mutants/<id>/`` and never touches the product RTL. Rows are drawn by
+``rtl/`` under ``build/mutants/<id>/tree/`` and never touches the product RTL. Rows are drawn by
 ``dv/mutants/draw_mutants.py`` from a committed random source and are only appended. A row
 leaves the table only when it no longer builds or its line is gone. With ``--since <commit>``
 the script draws only from lines changed since that commit (whitespace aside), which is how
@@ -1337,7 +1337,10 @@ same sources needs nothing more. ``make test`` writes its verdicts to
 only a file whose hash matches the sources it mutates and only a plain pass, never a known
 failure. Note that ``make test`` compiles the default build with ``-O1`` and a mutation run
 with ``-O0``, which changes the C++ optimization and nothing in the model. Every other test
-runs once on an unmutated copy before the rows, all of them sharing one build folder. A
+runs once on an unmutated copy, all of them sharing one build folder. This happens before
+the rows, or after them when the rows run beside ``make test`` (``MUTANT_WAIT``, described
+under Continuous integration). Either way no row is counted before the baselines of its
+tests are known, and a row whose test fails unmutated gets the verdict ``baseline``. A
 mutation run passes ``MUTANT=1``, which compiles the top-level simulator without
 C++ optimization, and empties ``TB_TOP_KNOWN_FAIL``, so no known failure hides a kill. A
 row also passes ``TB_TOP_ONLY`` with the names of its own top-level tests, so its simulator
@@ -1348,12 +1351,30 @@ test. The unit testbenches keep their optimization. Compiled without it, the acc
 builds took 152 s instead of 250 s on one core, but one run of its testbench then took
 126 s, and ``test-accum`` makes four runs.
 
+Each row builds in a tree of its own, ``build/mutants/<id>/tree/``, which holds the mutated
+copy as ``rtl/`` and links to the repository's ``Makefile``, ``dv/`` and ``sw/``. make runs in
+that tree with ``RTL=rtl`` and ``BUILD=build``, so the generated C++ of every row names the
+same relative paths. We do this for ccache. With an absolute path to each row's own copy,
+every assertion message in the generated code differed from row to row.
+
 ``MUTANT_JOBS`` rows (default ``NPROC``) run side by side with ``NPROC / MUTANT_JOBS`` cores
 each, and ``MUTANT_IDS`` picks rows. The rows start longest first, by the seconds per target
 in ``dv/mutants/durations.tsv``, so that the last rows to start are short ones and the pool
 finishes together. A row whose target has no entry there starts first. The table only sets
 the order. ``make mutants MUTANT_RECORD=<file>`` writes a new one from the rows of a run,
 taking the longest killed or surviving row of each target.
+
+When ccache is installed, the rows compile through it (Verilator's ``OBJCACHE``), with the
+cache in ``MUTANT_CCACHE`` (default ``build/ccache``). They also pass ``--output-groups 0`` to
+Verilator, which then compiles every generated file on its own instead of joining them into
+one file per compile job, because a joined file that holds the mutated code misses the cache
+as a whole. Only the first row of each target starts at once. The other rows of that target
+wait until it is built and find its objects in the cache, and rows of other targets go
+ahead meanwhile. Without ccache the rows compile as before, joined files included.
+
+A row starts only while the available memory, less 1.5 GB for every row started within the
+last minute, stays above 4 GB (``--reserve-mb`` and ``--row-mb`` of ``run_mutants.py``). When
+no row is running the next one starts regardless, so a small machine still makes progress.
 
 .. list-table::
    :header-rows: 1
@@ -1369,7 +1390,7 @@ taking the longest killed or surviving row of each target.
      - slang or the ``build-<name>`` target failed; not a kill
    * - timeout
      - a step ran past ``MUTANT_TIMEOUT`` seconds of wall clock (900 by default); not a
-       kill
+       kill. Beside ``make test`` only the time after the test stage counts.
    * - stale
      - the row's old text is no longer in its file
    * - baseline
@@ -1565,12 +1586,15 @@ its own, its largest process takes 1,485 MB (Where the time goes), so eight rows
 Continuous integration
 ----------------------
 
-``.ci/run`` runs five stages, each a make target, and prints the machine's cores and memory
+``.ci/run`` runs seven stages, each a make target, and prints the machine's cores and memory
 first, the wall time of each stage (``.ci/run: stage lint passed in <seconds> s``) and a
-summary of all five at the end. The first four run in turn. The proofs run beside the test
-stage, because its cores mostly wait on the compile of the default top-level build, and
-their log is printed after the mutants. A failing stage does not stop the later ones, and the
-run fails if any stage failed.
+summary of all of them at the end. Lint runs first. Then the test stage runs, followed by
+the coverage merge and the Yosys elaboration. The formal proofs, the mutant rows and the
+proofs behind waived mutants start together with the test stage and run beside it under
+``nice -n 19``. They take the cores that the test stage leaves idle, most of all while its
+compiles tail off into a few long single-threaded files, and give them back whenever a test
+step is ready to run. Their logs are printed after the elaboration, each with its own wall
+time. A failing stage does not stop the others, and the run fails if any stage failed.
 
 .. list-table::
    :header-rows: 1
@@ -1584,12 +1608,27 @@ run fails if any stage failed.
        (``make -j<cores> --output-sync=target``, so each step's output stays together)
    * - ``make test``
      - every unit and top-level test, ``TEST_JOBS`` at a time
+   * - ``make coverage``
+     - merges the coverage data that the test simulators wrote during ``make test``
    * - ``make elab``
      - Yosys elaboration of the default build
+   * - ``make formal``
+     - the SymbiYosys proofs under ``dv/formal``, beside the test stage
    * - ``make mutants``
-     - every row of the mutation table, ``MUTANT_JOBS`` at a time
+     - every row of the mutation table, ``MUTANT_JOBS`` at a time, beside the test stage
    * - ``make mutant-proofs``
-     - the equivalence proofs behind the waived rows, side by side
+     - the equivalence proofs behind the waived rows, beside the test stage
+
+The mutation runner starts its rows at once but takes the baselines only when ``make test``
+has ended. ``.ci/run`` keeps the file ``build/logs/ci-test.running`` while the test stage
+runs and passes it as ``MUTANT_WAIT``. Once the file is gone, the runner reads
+``build/logs/results.tsv`` under the rules of Mutation testing, runs the baseline of every
+target that did not pass there and only then counts the rows. A row's time-out counts only
+the wall time after the test stage, because a row at the lowest priority may hardly run
+while every core has a test.
+
+``.ci/run`` installs ccache with apt-get when it is missing. If that fails, it says so and
+the rows compile without the cache, which costs time and changes no verdict.
 
 Test parallelism
 ~~~~~~~~~~~~~~~~
@@ -1719,12 +1758,46 @@ jobs, as the build folders show (two joined files with ``-j 2``, one with ``-j 1
 with fewer jobs therefore compiles fewer, larger files, and a mutation row with one core
 compiles a single file.
 
-ccache is not used. Rows of ``make mutants`` would be the only builds to share work, and
-they cannot share it as they stand. The generated C++ carries the path of the row's own
-copy of ``rtl/`` in every assertion message, and a row compiles one joined file. This comes
-from reading the generated files of a mutation row, and ccache was not tried. Running each
-row from a folder of its own with ``rtl/`` at the same relative path, and with more joined
-files, might let the rows share everything but the mutated module.
+The rows of ``make mutants`` are the only builds that can share work, and they do so through
+ccache (Mutation testing). Two settings decide the hit rate. The generated C++ carries the
+path of the row's copy of ``rtl/`` in every assertion message, and Verilator joins the
+generated files into one per compile job. We measured both with
+``dv/mutants/run_mutants.py --cores 2 --jobs 1 --no-baseline --ids <row>``, the script
+behind ``make mutants``, one row after the other on a machine with a load of 15 to 40 on
+its eight cores. M0010 and M0011 both run ``test-top-smoke``. M0010 survives, so its test
+runs in full (about 130 s of CPU time), and M0011 is killed at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Setting
+     - Row
+     - Compiles hit
+     - Row CPU time
+   * - absolute paths, two joined files
+     - M0010, cold
+     - 0 of 19
+     - 234 s
+   * - absolute paths, two joined files
+     - M0011
+     - 15 of 19
+     - 68 s
+   * - row trees, no joined files
+     - M0010, cold
+     - 0 of 151
+     - 355 s
+   * - row trees, no joined files
+     - M0011
+     - 145 of 151
+     - 31 s
+
+A cold row without joined files costs about twice the compile time (about 230 s of CPU
+time against 110 s), and a second row of the same target about a quarter. How many objects
+the rows of different targets share, whose simulators hold different tests, was not
+measured before this version, nor were other group counts such as eight joined files. A
+row compiled with ``-O1`` was tried once and stopped at its time-out on the overloaded
+machine, so that comparison is open too.
 
 Run time of CI
 ~~~~~~~~~~~~~~
@@ -1758,12 +1831,23 @@ minutes to install NumPy and SciPy into the virtual environment.
      - 185 s
      - beside the test stage, so it adds no wall time
 
-CI misses the half hour. The three top-level compiles are still the longest steps of the
-test stage, even with a process per test (Environment), because the small and wide builds
-are now compiled with ``-O1`` and the host injection tests add much generated code. Each
-accumulator row of ``make mutants`` compiles the accumulator's testbench three times, about
-360 s a row. The rows could also use the cores that wait during the test
-stage's compiles, which is not done.
+That run had the stages in turn, without coverage and formal proofs, and CI missed the half
+hour. The three top-level compiles are still the longest steps of the test stage, even with
+a process per test (Environment), because the small and wide builds are now compiled with
+``-O1`` and the host injection tests add much generated code. Each accumulator row of
+``make mutants`` compiles the accumulator's testbench three times, about 360 s a row.
+
+The present arrangement, with the background stages and ccache, has not been run as a
+whole. From that run we estimate about 37 min on an idle eight-core machine. The test stage
+stays the critical path at about 1,500 s. Its cores are busy for about 80% of that time,
+with about 6,100 s of simulation and about 3,700 s of compiles, if the small and wide builds
+at ``-O1`` now cost what the default build cost under Where the time goes. That leaves some
+2,400 core-seconds for the background stages. The mutants took 5,499 s of CPU time for 30
+rows in the run under Mutation testing (Run time), and with ccache the unit rows should need
+less. What does not fit beside the test stage then runs after it, roughly 500 s on
+eight cores. This estimate does not include the formal proofs, whose CPU time was not
+measured, and it assumes that the tests run as fast beside niced compiles as alone, which
+was not measured either.
 
 The ``-Wall`` pass waives SYNCASYNCNET, because every assertion's ``disable iff (!rst_ni)``
 reads the reset synchronously. The reset-use pass (``lint-reset-<build>``) defines

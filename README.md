@@ -92,21 +92,28 @@ The test command, which CI runs on a clean clone, is
 .ci/run
 ```
 
-It installs NumPy and SciPy into a virtual environment under `build/` and then runs the
-stages `make lint`, `make test`, `make elab` and `make mutants` in turn, with `make mutant-proofs` beside the test stage. Each stage prints
-its wall time as a line `.ci/run: stage <name> passed in <seconds> s`, and a summary
-follows at the end. A failing stage does not stop the later ones, and the run fails if any
-stage failed. `make test` runs one test per core, each as soon as its own simulator is
-built, the longest first by `dv/tests/durations.tsv`. `make mutants` runs one row per core,
-the longest first by `dv/mutants/durations.tsv`, and skips the baseline run of every test
-that passed in `make test` on the same sources (`doc/verification.rst`, Continuous
-integration). Verilator 5.052, slang, Yosys 0.69 with read_slang and Python 3.11 must be on the
-path, and `make mutant-proofs` needs eqy and SymbiYosys.
+It installs NumPy and SciPy into a virtual environment under `build/`, and ccache with
+apt-get when it is missing. It runs `make lint` first, then `make test`, `make coverage` and
+`make elab` in turn. `make formal`, `make mutants` and `make mutant-proofs` start together
+with `make test` and run beside it at the lowest priority (`nice -n 19`), so they take only
+the cores that the tests leave idle. Each stage prints its wall time as a line
+`.ci/run: stage <name> passed in <seconds> s`, and a summary follows at the end. A failing
+stage does not stop the others, and the run fails if any stage failed. `make test` runs one
+test per core, each as soon as its own simulator is built, the longest first by
+`dv/tests/durations.tsv`. `make mutants` runs one row per core, the longest first by
+`dv/mutants/durations.tsv`, with the rows' C++ objects shared through ccache under
+`build/ccache`. It counts a row as killed only once its test has passed unmutated, in
+`make test` on the same sources or in a baseline run of its own (`doc/verification.rst`,
+Mutation testing and Continuous integration). Verilator 5.052, slang, Yosys 0.69 with
+read_slang and Python 3.11 must be on the path, and `make formal` and `make mutant-proofs`
+need eqy and SymbiYosys.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall`, a Verilator pass with `SYNTHESIS` defined that fails on any synchronous use of an asynchronous reset, and slang, on each of the three builds (waivers in `dv/lint/verilator.vlt`, each with its reason) |
 | `make test` | every unit and top-level test (list in `dv/tests/Makefile.inc`) |
+| `make coverage` | merges the coverage data that the test simulators wrote during `make test` |
+| `make formal` | the SymbiYosys proofs under `dv/formal/`, `FORMAL_JOBS` at a time |
 | `make elab` | Yosys reads the default build and fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each compiled once and run against its own test, `MUTANT_JOBS` at a time (`doc/verification.rst`, Mutation testing) |
 | `make mutant-proofs` | the equivalence proofs behind waived test bugs, `dv/mutants/proofs/`, side by side |
