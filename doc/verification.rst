@@ -1793,11 +1793,15 @@ runs in full (about 130 s of CPU time), and M0011 is killed at once.
      - 31 s
 
 A cold row without joined files costs about twice the compile time (about 230 s of CPU
-time against 110 s), and a second row of the same target about a quarter. How many objects
-the rows of different targets share, whose simulators hold different tests, was not
-measured before this version, nor were other group counts such as eight joined files. A
-row compiled with ``-O1`` was tried once and stopped at its time-out on the overloaded
-machine, so that comparison is open too.
+time against 110 s), and a second row of the same target about a quarter. Rows of
+different targets share almost nothing, because their simulators hold different tests
+(``TB_TOP_ONLY``). M0024 (``test-top-registers``), run after the smoke rows, hit 5 of its
+first 128 compiles before it stopped at its time-out on the overloaded machine. So ccache
+pays where a target has many rows. For the 19 top-level rows of seven targets we expect
+about 2,000 s of compile CPU time either way, and the gain is in the accumulator's and the
+fine estimator's rows. Other group counts, such as eight joined files, were not measured.
+A row compiled with ``-O1`` was tried once and also stopped at its time-out, so that
+comparison is open too.
 
 Run time of CI
 ~~~~~~~~~~~~~~
