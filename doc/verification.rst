@@ -1798,8 +1798,8 @@ different targets share almost nothing, because their simulators hold different 
 (``TB_TOP_ONLY``). M0024 (``test-top-registers``), run after the smoke rows, hit 5 of its
 first 128 compiles before it stopped at its time-out on the overloaded machine. So ccache
 pays where a target has many rows. For the 19 top-level rows of seven targets we expect
-about 2,000 s of compile CPU time either way, and the gain is in the accumulator's and the
-fine estimator's rows. Other group counts, such as eight joined files, were not measured.
+about 2,000 s of compile CPU time either way, so any gain has to come from the
+accumulator's eight and the fine estimator's seven rows, which was not measured. Other group counts, such as eight joined files, were not measured.
 A row compiled with ``-O1`` was tried once and also stopped at its time-out, so that
 comparison is open too.
 
