@@ -1799,7 +1799,11 @@ different targets share almost nothing, because their simulators hold different 
 first 128 compiles before it stopped at its time-out on the overloaded machine. So ccache
 pays where a target has many rows. For the 19 top-level rows of seven targets we expect
 about 2,000 s of compile CPU time either way, so any gain has to come from the
-accumulator's eight and the fine estimator's seven rows, which was not measured. Other group counts, such as eight joined files, were not measured.
+accumulator's eight and the fine estimator's seven rows. ``make mutants MUTANT_IDS="M0006
+M0019" NPROC=2 MUTANT_JOBS=1`` from an empty build folder, at a load of about 30, ran the
+baseline of ``test-fine`` in 98 s, which filled the cache, and built each row in 37 s with
+40 of the rows' 63 compiles hit. Both rows were killed, in 187 s of wall time and 205 s of
+CPU time in all. The accumulator's rows were not measured. Other group counts, such as eight joined files, were not measured.
 A row compiled with ``-O1`` was tried once and also stopped at its time-out, so that
 comparison is open too.
 
