@@ -1673,9 +1673,17 @@ variables.
 The processes of the tests that are not run end as soon as the test is picked. A first
 version kept them waiting, each on a condition of its own, and every test then took 40 to
 57% more CPU time, which ``perf`` on ``test-top-smoke`` put in Verilator's trigger
-scheduler and in the waiting processes. The 21 processes that ``bmb_top_integrity.svh`` and
-``bmb_top_rare_cases.svh`` start for their own tests still wait that way in every run, and
-what they cost was not measured.
+scheduler and in the waiting processes. ``bmb_top_integrity.svh`` and
+``bmb_top_rare_cases.svh`` start no processes of their own. What still waits in every run
+is one trigger per inlined call of ``bmb_tb_ram_pkg::access`` (its ``wait`` on ``served``),
+38 in the default build, all from ``bmb_top_table.svh``, as the C++ that Verilator writes
+for ``make build-top-0`` shows. Each is one comparison per evaluation of the triggers, and
+its cost was not measured.
+
+The watcher of ``test-top-reset_first`` (``bmb_top_reset_first.svh``) starts a delay of a
+quarter period at every rising edge of every test and only then reads its flag, so every
+cycle of every run has a third time step in which Verilator evaluates the triggers. What
+that costs was not measured.
 
 The figures below come from empty build folders, one build at a time, the old testbench and
 the new one close together in time on the development machine while other jobs were
