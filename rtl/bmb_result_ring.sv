@@ -654,6 +654,135 @@ module bmb_result_ring
   a_ring_size :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       armed_q |-> ctrl_i.ring_log2size inside {[4 : 20]});
+
+  // Bursts as the slave sees them: first slot, AWLEN and whether the armed ring issued them.
+  // These are the properties of the formal proof in dv/formal/ring, in the same form.
+  logic                   track_in_ring_q;
+  ring_ptr_t              track_next_q;
+  ring_ptr_t              track_slot_q      [DescDepth];
+  logic      [       7:0] track_len_q       [DescDepth];
+  logic      [DescDepth-1:0] track_current_q;
+  desc_idx_t              track_aw_q;
+  desc_idx_t              track_wlast_q;
+  desc_idx_t              track_b_q;
+  logic      [       7:0] track_beat_q;
+  logic                   track_aw_fire;
+  logic                   track_w_fire;
+
+  assign track_aw_fire = m_axi_awvalid_o && m_axi_awready_i;
+  assign track_w_fire  = m_axi_wvalid_o && m_axi_wready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_in_ring_q <= 1'b0;
+      track_next_q    <= '0;
+      track_current_q <= '0;
+      track_aw_q      <= '0;
+      track_wlast_q   <= '0;
+      track_b_q       <= '0;
+      track_beat_q    <= '0;
+    end else begin
+      if (enable_rise) begin
+        track_in_ring_q <= 1'b0;
+        track_current_q <= '0;
+      end else if (arm_now) begin
+        track_in_ring_q <= 1'b1;
+      end
+
+      if (arm_now) begin
+        track_next_q <= '0;
+      end else if (track_aw_fire) begin
+        track_next_q <= track_next_q + RingPtrBits'(m_axi_awlen_o) + 1'b1;
+      end
+
+      if (track_aw_fire) begin
+        track_aw_q                  <= track_aw_q + 1'b1;
+        track_current_q[track_aw_q] <= track_in_ring_q && !enable_rise;
+      end
+
+      if (track_w_fire) begin
+        track_beat_q <= m_axi_wlast_o ? '0 : track_beat_q + 1'b1;
+        if (m_axi_wlast_o) begin
+          track_wlast_q <= track_wlast_q + 1'b1;
+        end
+      end
+
+      if (b_fire) begin
+        track_b_q <= track_b_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (track_aw_fire) begin
+      track_slot_q[track_aw_q] <= track_next_q;
+      track_len_q[track_aw_q]  <= m_axi_awlen_o;
+    end
+  end
+
+  // The pointer is frozen once a response of the armed ring has been taken without moving it,
+  // because every later slot lies behind that burst
+  logic      track_past_q;
+  ring_ptr_t track_wptr_q;
+  logic      track_b_current_q;
+  logic      track_b_okay_q;
+  ring_ptr_t track_b_slot_q;
+  logic [7:0] track_b_len_q;
+  logic      track_frozen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_past_q      <= 1'b0;
+      track_wptr_q      <= '0;
+      track_b_current_q <= 1'b0;
+      track_b_okay_q    <= 1'b0;
+      track_b_slot_q    <= '0;
+      track_b_len_q     <= '0;
+      track_frozen_q    <= 1'b0;
+    end else begin
+      track_past_q      <= 1'b1;
+      track_wptr_q      <= wptr;
+      track_b_current_q <= b_fire && track_current_q[track_b_q] && !enable_rise;
+      track_b_okay_q    <= b_okay;
+      track_b_slot_q    <= track_slot_q[track_b_q];
+      track_b_len_q     <= track_len_q[track_b_q];
+      track_frozen_q    <= !enable_rise
+          && (track_frozen_q || (track_b_current_q && (wptr == track_wptr_q)));
+    end
+  end
+
+  // Bursts fill the ring in order, at most 16 beats each
+  a_aw_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      track_aw_fire |-> m_axi_awaddr_o
+          == (base_q | (AxiAddrBits'(track_next_q & mask_q) << RecordBytesLog2)));
+  a_aw_len :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_awvalid_o |-> 32'(m_axi_awlen_o) < StageDepth);
+
+  // W beats follow their AW, AWLEN + 1 of them, WLAST on the last one only
+  a_w_after_aw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_wvalid_o |-> track_aw_q != track_wlast_q);
+  a_w_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      track_w_fire |-> m_axi_wlast_o == (track_beat_q == track_len_q[track_wlast_q]));
+
+  // At most four bursts between AW and B, not counting those forgotten after a timeout
+  a_outstanding_bus :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(desc_idx_t'(track_aw_q - track_b_q)) + 32'(m_axi_awvalid_o)
+          <= MaxOutstanding + 32'(owed_q));
+
+  // The write pointer moves only over a burst of the armed ring answered OKAY, by its length
+  // and from its first slot, and never again once a response left it in place
+  a_wptr_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enable_rise |-> wptr == '0);
+  a_wptr_okay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      track_past_q && !enable_rise && (wptr != track_wptr_q) |-> track_b_current_q
+          && track_b_okay_q && !track_frozen_q && (track_wptr_q == track_b_slot_q)
+          && (wptr == track_b_slot_q + RingPtrBits'(track_b_len_q) + 1'b1));
 `endif
 
 endmodule

@@ -1,0 +1,22 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 24
+
+[engines]
+prove: smtbmc yices
+cover: smtbmc boolector
+
+[script]
+read_slang -D SYNTHESIS bmb_pkg.sv bmb_result_ring.sv bmb_formal_ring.sv --top bmb_formal_ring
+prep -top bmb_formal_ring
+
+[files]
+../../../rtl/bmb_pkg.sv
+../../../rtl/bmb_result_ring.sv
+bmb_formal_ring.sv
