@@ -1,16 +1,9 @@
-[tasks]
-prove
-cover
-
 [options]
-prove: mode prove
-prove: depth 4
-cover: mode cover
-cover: depth 24
+mode prove
+depth 4
 
 [engines]
-prove: smtbmc yices
-cover: smtbmc boolector
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS bmb_pkg.sv bmb_result_ring.sv bmb_formal_ring.sv --top bmb_formal_ring

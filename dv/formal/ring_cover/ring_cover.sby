@@ -1,0 +1,15 @@
+[options]
+mode cover
+depth 24
+
+[engines]
+smtbmc boolector
+
+[script]
+read_slang -D SYNTHESIS bmb_pkg.sv bmb_result_ring.sv bmb_formal_ring.sv --top bmb_formal_ring
+prep -top bmb_formal_ring
+
+[files]
+../../../rtl/bmb_pkg.sv
+../../../rtl/bmb_result_ring.sv
+../ring/bmb_formal_ring.sv
