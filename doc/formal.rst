@@ -133,7 +133,9 @@ Deliberate faults
 
 To show that the proof can fail, these deliberate test bugs were applied by hand to a copy of
 ``bmb_result_ring.sv`` outside the repository and checked by bounded model checking of the
-same harness at depth 30. They are not part of the product or of ``make formal``.
+same harness at depth 30. Where an invariant failed first, the fault was run again with the
+invariants taken out of the harness, so that the property itself is seen to fail. The faults
+are not part of the product or of ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -145,10 +147,15 @@ same harness at depth 30. They are not part of the product or of ``make formal``
        condition)
      - FAIL at step 9 on the write pointer property
    * - WLAST one beat early (``w_burst_end`` compares with AWLEN - 1)
-     - FAIL at step 7, first on the invariant of the W beat count
+     - FAIL at step 7 on the invariant of the W beat count, and at step 7 on the beat count
+       property without the invariants
    * - A fifth burst may be opened and offered (``<`` made ``<=`` in ``new_burst_ok`` and
        ``aw_load``)
-     - FAIL at step 12, first on the invariant of closed bursts against the response pointer
+     - FAIL at step 12 on the invariant of closed bursts against the response pointer, and at
+       step 13 on the outstanding bursts property without the invariants
+   * - Every response is taken as tracked, the count of responses owed to forgotten bursts
+       is ignored (``b_late`` 0, ``b_tracked`` on every response)
+     - FAIL at step 10 on the invariants of the owed responses
    * - Bursts of 16 records regardless of the 16-slot group (``group_end`` on the sixteenth
        record of the burst), so a burst can cross a 4 KB page or the ring's end
      - not decided: bounded model checking ran past 1,200 s before reaching the step of the
