@@ -134,7 +134,7 @@ Deliberate faults
 To show that the proof can fail, these deliberate test bugs were applied by hand to a copy of
 ``bmb_result_ring.sv`` outside the repository and checked by bounded model checking of the
 same harness at depth 30. Where an invariant failed first, the fault was run again with the
-invariants taken out of the harness, so that the property itself is seen to fail. The faults
+invariants taken out of the harness (depth 12 and 16), so that the property itself is seen to fail. The faults
 are not part of the product or of ``make formal``.
 
 .. list-table::
@@ -146,7 +146,7 @@ are not part of the product or of ``make formal``.
    * - The write pointer also moves on SLVERR or DECERR (``b_okay`` dropped from its
        condition)
      - FAIL at step 9 on the write pointer property
-   * - WLAST one beat early (``w_burst_end`` compares with AWLEN - 1)
+   * - WLAST on the wrong beat (``w_burst_end`` compares the beat with AWLEN - 1)
      - FAIL at step 7 on the invariant of the W beat count, and at step 7 on the beat count
        property without the invariants
    * - A fifth burst may be opened and offered (``<`` made ``<=`` in ``new_burst_ok`` and
