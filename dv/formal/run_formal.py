@@ -7,6 +7,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -24,6 +25,16 @@ def settings(path):
     return "/".join(modes) or "?", "/".join(depths) or "?"
 
 
+def tasks(path):
+    """Task names of the [tasks] section; an empty list for a configuration without tasks."""
+    text = open(path).read()
+    section = re.search(r"^\[tasks\]\n(.*?)(?=^\[|\Z)", text, re.M | re.S)
+    if not section:
+        return []
+    return [line.split()[0] for line in section.group(1).splitlines()
+            if line.strip() and not line.lstrip().startswith("#")]
+
+
 def prove(name, build, timeout):
     config = os.path.join(FORMAL, name, name + ".sby")
     work = os.path.join(build, name)
@@ -31,18 +42,24 @@ def prove(name, build, timeout):
     if not os.path.exists(config):
         return name, False, 0.0, f"{config} is missing"
     start = time.monotonic()
-    try:
-        with open(log_path, "w") as log:
-            proc = subprocess.run(["sby", "-f", "-d", work, config], cwd=os.path.dirname(config),
-                                  stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
-        code = proc.returncode
-    except subprocess.TimeoutExpired:
-        return name, False, time.monotonic() - start, f"timed out after {timeout} s"
+    # sby runs its solvers as children, so a time-out stops the whole process group
+    with open(log_path, "w") as log:
+        proc = subprocess.Popen(["sby", "-f", "--prefix", work, config],
+                                cwd=os.path.dirname(config), stdout=log,
+                                stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            code = proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            return name, False, time.monotonic() - start, f"timed out after {timeout} s"
     seconds = time.monotonic() - start
     text = open(log_path).read()
     done = re.findall(r"DONE \((\w+), rc=(\d+)\)", text)
-    if code != 0 or not done or any(status != "PASS" for status, _ in done):
+    expected = max(1, len(tasks(config)))
+    if code != 0 or len(done) != expected or any(status != "PASS" for status, _ in done):
         summary = ", ".join(f"{status} rc={rc}" for status, rc in done) or "no DONE line"
+        summary += f", {len(done)} of {expected} task(s) done"
         return name, False, seconds, f"sby exit {code}, {summary} (log {log_path})"
     mode, depth = settings(config)
     return name, True, seconds, f"{len(done)} task(s) passed, mode {mode}, depth {depth}"
