@@ -82,6 +82,39 @@ module bmb_fifo #(
   // A stalled head stays put
   a_out_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
                    out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o));
+
+  // Shadow of the order, oldest word at index 0
+  T                   shadow_q [Depth + 1];
+  logic [CountBits:0] shadow_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_count_q <= '0;
+    end else begin
+      shadow_count_q <= shadow_count_q + (CountBits + 1)'(push) - (CountBits + 1)'(pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < Depth; slot++) begin
+      if (pop) begin
+        shadow_q[slot] <= shadow_q[slot + 1];
+      end
+    end
+    if (push) begin
+      shadow_q[CountBits'(shadow_count_q - (CountBits + 1)'(pop))] <= in_data_i;
+    end
+  end
+
+  // Order kept, nothing lost or duplicated (dv/formal/fifo)
+  a_shadow_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                   32'(shadow_count_q) <= Depth);
+  a_count: assert property (@(posedge clk_i) disable iff (!rst_ni)
+                            {1'b0, count_q} == shadow_count_q);
+  a_valid: assert property (@(posedge clk_i) disable iff (!rst_ni)
+                            out_valid_o == (shadow_count_q != '0));
+  a_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
+                            out_valid_o |-> out_data_o == shadow_q[0]);
 `endif
 
 endmodule
