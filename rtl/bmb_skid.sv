@@ -57,6 +57,41 @@ module bmb_skid #(
   // A word taken while the output stalls goes to the second entry
   a_stall_to_skid: assert property (@(posedge clk_i) disable iff (!rst_ni)
                    in_valid_i && in_ready_o && !out_load |=> skid_valid_q);
+
+  // Shadow of the order, oldest word at index 0
+  logic       push, pop;
+  T           shadow_q [3];
+  logic [1:0] shadow_count_q;
+
+  assign push = in_valid_i && in_ready_o;
+  assign pop  = out_valid_o && out_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_count_q <= '0;
+    end else begin
+      shadow_count_q <= shadow_count_q + 2'(push) - 2'(pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pop) begin
+      shadow_q[0] <= shadow_q[1];
+      shadow_q[1] <= shadow_q[2];
+    end
+    if (push) begin
+      shadow_q[shadow_count_q - 2'(pop)] <= in_data_i;
+    end
+  end
+
+  // Order kept, nothing lost or duplicated (dv/formal/skid)
+  a_shadow_bound: assert property (@(posedge clk_i) disable iff (!rst_ni) shadow_count_q <= 2);
+  a_count: assert property (@(posedge clk_i) disable iff (!rst_ni)
+                            2'(out_valid_q) + 2'(skid_valid_q) == shadow_count_q);
+  a_valid: assert property (@(posedge clk_i) disable iff (!rst_ni)
+                            out_valid_o == (shadow_count_q != '0));
+  a_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
+                            out_valid_o |-> out_data_o == shadow_q[0]);
 `endif
 
 endmodule
