@@ -323,6 +323,59 @@ module bmb_ingress_lane
   assert property (@(posedge clk_i) disable iff (!rst_ni) push && phase_fine |-> window_hit != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) inc_valid_o |->
                    32'(inc_o.pixel) < Cfg.Pixels);
+
+  // Shadow of the accepted requests, oldest at index 0. An accepted request enters when the
+  // lane holds fewer than LaneCapacity requests and is dropped otherwise.
+  localparam int unsigned LaneCapacity = FifoDepth + SkidDepth;
+
+  logic                     enter;
+  inc_req_t                 shadow_q [LaneCapacity + 1];
+  logic [OccupancyBits-1:0] shadow_count_q;
+  logic [31:0]              accepted_count_q, dropped_count_q, forwarded_count_q;
+  logic                     stalled_q;
+
+  assign enter = accept && (32'(shadow_count_q) < LaneCapacity);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_count_q    <= '0;
+      accepted_count_q  <= '0;
+      dropped_count_q   <= '0;
+      forwarded_count_q <= '0;
+      stalled_q         <= 1'b0;
+    end else begin
+      shadow_count_q    <= shadow_count_q + OccupancyBits'(enter) - OccupancyBits'(pop);
+      accepted_count_q  <= accepted_count_q + 32'(accepted_o);
+      dropped_count_q   <= dropped_count_q + 32'(dropped_o);
+      forwarded_count_q <= forwarded_count_q + 32'(pop);
+      stalled_q         <= (shadow_count_q != '0) && !inc_valid_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < LaneCapacity; slot++) begin
+      if (pop) begin
+        shadow_q[slot] <= shadow_q[slot + 1];
+      end
+    end
+    if (enter) begin
+      shadow_q[shadow_count_q - OccupancyBits'(pop)] <= request;
+    end
+  end
+
+  // Order kept, nothing lost or duplicated, accepted equals forwarded plus dropped plus held
+  // (dv/formal/ingress_lane)
+  a_shadow_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                   32'(shadow_count_q) <= LaneCapacity);
+  a_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
+                            inc_valid_o |-> shadow_count_q != '0 && inc_o == shadow_q[0]);
+  a_drop_full: assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                drop == (accept && 32'(shadow_count_q) == LaneCapacity));
+  a_accounting: assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                 accepted_count_q + 32'(accepted_o)
+                                 == dropped_count_q + 32'(dropped_o) + forwarded_count_q
+                                  + 32'(shadow_count_q));
+  a_no_stall: assert property (@(posedge clk_i) disable iff (!rst_ni) stalled_q |-> inc_valid_o);
 `endif
 
 endmodule
