@@ -144,6 +144,56 @@ module bmb_irq_queue
   )] == $past(
       pending_vector
   ));
+
+  // Shadow of the order, oldest vector at index 0. An offered vector enters when the queue
+  // holds fewer than QueueDepth vectors or its head leaves in the same cycle.
+  logic                 enter, full_drop, second;
+  irq_vec_t             shadow_q [QueueDepth + 1];
+  logic [CountBits-1:0] shadow_count_q;
+  logic                 lost_shadow_q;
+
+  assign enter     = push_request && (32'(shadow_count_q) < QueueDepth || pop);
+  assign full_drop = push_request && !enter;
+  assign second    = (event_i & (~status_q | status_clear_i) & enable_i & pending_q
+                      & ~pending_first) != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_count_q <= '0;
+      lost_shadow_q  <= 1'b0;
+    end else begin
+      shadow_count_q <= shadow_count_q + CountBits'(enter) - CountBits'(pop);
+      if (full_drop || second) begin
+        lost_shadow_q <= 1'b1;
+      end else if (lost_clear_i) begin
+        lost_shadow_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < QueueDepth; slot++) begin
+      if (pop) begin
+        shadow_q[slot] <= shadow_q[slot + 1];
+      end
+    end
+    if (enter) begin
+      shadow_q[shadow_count_q - CountBits'(pop)] <= pending_vector;
+    end
+  end
+
+  // Order kept, none lost or duplicated while there is room, LOST on a full queue
+  // (dv/formal/irq_queue)
+  a_shadow_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                   32'(shadow_count_q) <= QueueDepth);
+  a_count: assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == shadow_count_q);
+  a_valid: assert property (@(posedge clk_i) disable iff (!rst_ni)
+                            head_valid_o == (shadow_count_q != '0));
+  a_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
+                            head_valid_o |-> head_o == shadow_q[0]);
+  a_irq: assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == head_valid_o);
+  a_full_lost: assert property (@(posedge clk_i) disable iff (!rst_ni) full_drop |=> lost_o);
+  a_lost: assert property (@(posedge clk_i) disable iff (!rst_ni) lost_o == lost_shadow_q);
 `endif
 
 endmodule
