@@ -14,6 +14,7 @@ Bamberg-TCSPC
    fine
    sequencer
    verification
+   formal
    synthesis
    layout
    design_review
