@@ -74,7 +74,8 @@ def main():
     args = parser.parse_args()
 
     names = args.names or sorted(entry for entry in os.listdir(FORMAL)
-                                 if os.path.isdir(os.path.join(FORMAL, entry)))
+                                 if os.path.isdir(os.path.join(FORMAL, entry))
+                                 and not entry.startswith((".", "_")))
     if not names:
         sys.exit("run_formal: no proofs found")
     build = os.path.abspath(args.build)
