@@ -121,7 +121,7 @@ mutant-proofs:
 	  --build $(BUILD)/mutant_proofs --yosys $(YOSYS) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
 # Formal proofs: every SymbiYosys proof under dv/formal, FORMAL_JOBS at a time, or the ones in
-# FORMAL_NAMES (doc/verification.rst, Formal proofs)
+# FORMAL_NAMES (doc/formal.rst)
 FORMAL_JOBS  ?= $(NPROC)
 FORMAL_NAMES ?=
 
