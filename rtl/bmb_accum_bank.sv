@@ -561,6 +561,146 @@ module bmb_accum_bank
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {sram_req, sram_write, pop, busy_o}
   ));
+
+  // Reference model of the word: saturating counters, overflow into the saturating clip
+  function automatic logic [DataBits-1:0] model_add(
+      logic [DataBits-1:0] word, logic [CountersPerWord-1:0][IncBits-1:0] inc);
+    logic [DataBits-1:0] result;
+    longint clip;
+    longint sum;
+    result = word;
+    clip = longint'(word[ClipLsb+:ClipBits]);
+    for (int c = 0; c < CountersPerWord; c++) begin
+      sum = longint'(word[c*CounterBits+:CounterBits]) + longint'(inc[c]);
+      if (sum > longint'(CounterMax)) begin
+        clip += sum - longint'(CounterMax);
+        sum = longint'(CounterMax);
+      end
+      result[c*CounterBits+:CounterBits] = CounterBits'(sum);
+    end
+    if (clip > longint'(ClipMax)) begin
+      clip = longint'(ClipMax);
+    end
+    result[ClipLsb+:ClipBits] = ClipBits'(clip);
+    return result;
+  endfunction
+
+  function automatic longint word_total(logic [DataBits-1:0] word);
+    longint total;
+    total = longint'(word[ClipLsb+:ClipBits]);
+    for (int c = 0; c < CountersPerWord; c++) begin
+      total += longint'(word[c*CounterBits+:CounterBits]);
+    end
+    return total;
+  endfunction
+
+  // Tracked row, one per bank and seed. Its shadow starts at the first clear or scan write
+  // of the row. A maintenance write, an injection or an ECC error met by an increment makes
+  // the row's contents unknown until the next one.
+  logic [RowBits-1:0] track_row;
+
+  initial track_row = RowBits'($urandom);
+
+  logic                                    track_push;
+  logic [CountersPerWord-1:0][IncBits-1:0] track_inc;
+  logic                                    track_zero;
+  logic                                    track_lost;
+  logic                                    track_known_q;
+  logic [DataBits-1:0]                     track_shadow_q;
+  longint                                  track_pushed_q;
+  logic [2:0]                              track_scan_q;
+  logic [2:0][DataBits-1:0]                track_expect_q;
+  longint                                  track_expect_pushed_q[3];
+
+  always_comb begin
+    track_push = 1'b0;
+    track_inc = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (push_valid_i[lane] && (push_row_i[lane] == track_row)) begin
+        track_push = 1'b1;
+        track_inc  = push_inc_i[lane];
+      end
+    end
+  end
+
+  assign track_zero = (clear_go && (clear_row_i == track_row))
+      || (scan_go && scan_write_i && (scan_row_i == track_row));
+  assign track_lost = (maint_go && maint_write_i && (maint_row_i == track_row))
+      || (inject_hit_o && (sram_row == track_row))
+      || (fix_rmw && (fix_row_q == track_row) && |(fix_uncorrectable | fix_address));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_known_q <= 1'b0;
+      track_scan_q  <= '0;
+    end else begin
+      if (track_zero) begin
+        track_known_q <= 1'b1;
+      end else if (track_lost) begin
+        track_known_q <= 1'b0;
+      end
+      track_scan_q <= {track_scan_q[1:0],
+                       track_known_q && scan_go && !scan_write_i && (scan_row_i == track_row)};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (track_zero) begin
+      track_shadow_q <= '0;
+      track_pushed_q <= 0;
+    end else if (track_push) begin
+      track_shadow_q <= model_add(track_shadow_q, track_inc);
+      track_pushed_q <= track_pushed_q + longint'(track_inc[0]) + longint'(track_inc[1])
+          + longint'(track_inc[2]) + longint'(track_inc[3]);
+    end
+    track_expect_q <= {track_expect_q[1:0], track_shadow_q};
+    track_expect_pushed_q[0] <= track_pushed_q;
+    track_expect_pushed_q[1] <= track_expect_pushed_q[0];
+    track_expect_pushed_q[2] <= track_expect_pushed_q[1];
+  end
+
+  // A scan read of the tracked row sees every earlier increment, and its counters and clip
+  // count add up to the increments pushed since the row was zeroed
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   track_scan_q[2] && !scan_ret_error_o |->
+                   scan_ret_valid_o && scan_ret_data_o == track_expect_q[2]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   track_scan_q[2] && !scan_ret_error_o
+                   && scan_ret_data_o[ClipLsb+:ClipBits] != ClipMax[ClipBits-1:0] |->
+                   word_total(scan_ret_data_o) == track_expect_pushed_q[2]);
+
+  // Scan slot. A read three cycles before a slot would evict the hold stage into it, so
+  // the slot is guaranteed only when read_block_i was high then. A request that meets no
+  // such unguarded slot is granted within 16 cycles.
+  logic [2:0] read_block_q;
+  logic [4:0] scan_wait_q;
+  logic       scan_exposed_q;
+  logic       slot_unguarded;
+
+  assign slot_unguarded = scan_slot_i && !read_block_q[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_block_q   <= '0;
+      scan_wait_q    <= '0;
+      scan_exposed_q <= 1'b0;
+    end else begin
+      read_block_q <= {read_block_q[1:0], read_block_i};
+      if (scan_req_i && !scan_go) begin
+        scan_wait_q    <= scan_wait_q + 5'(!(&scan_wait_q));
+        scan_exposed_q <= scan_exposed_q || slot_unguarded;
+      end else begin
+        scan_wait_q    <= '0;
+        scan_exposed_q <= 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   scan_slot_i && scan_req_i && read_block_q[2] |-> scan_grant_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   scan_req_i && !scan_grant_o && !scan_exposed_q && !slot_unguarded |->
+                   scan_wait_q < 5'd15);
 `endif
 
 endmodule
