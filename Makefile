@@ -80,6 +80,9 @@ test:
 # target but does not fail.
 COVERAGE_TARGET      := 90
 COVERAGE_KNOWN_SHORT ?=
+# Cover points of the test plan that no test reaches yet, each with its reason in
+# COVERAGE_REASON_<point>; reported as KNOWN MISSED, not failed
+COVERAGE_KNOWN_MISSED ?=
 
 .PHONY: coverage
 coverage:
@@ -88,6 +91,7 @@ coverage:
 	  --exclusions dv/coverage/exclusions.tsv --cover-points dv/coverage/cover_points.tsv \
 	  --build-of "top-small-%=1 top-wide-%=2 top-%=0" \
 	  $(foreach unit,$(COVERAGE_KNOWN_SHORT),--known-short "$(unit)=$(COVERAGE_REASON_$(unit))") \
+	  $(foreach point,$(COVERAGE_KNOWN_MISSED),--known-missed "$(point)=$(COVERAGE_REASON_$(point))") \
 	  $(TESTS)
 
 # Mutation testing: the rows of dv/mutants/mutants.tsv, each compiled once from a mutated

@@ -152,6 +152,9 @@ def main():
                              "matches none counts for cover points of builds 'any' only")
     parser.add_argument("--known-short", action="append", default=[],
                         help="unit=reason, a known shortfall that is reported, not failed")
+    parser.add_argument("--known-missed", action="append", default=[],
+                        help="point=reason, a known missed cover point that is reported, not "
+                             "failed")
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
 
@@ -311,6 +314,12 @@ def main():
                 if build is not None:
                     cover_hits[name][build] += count
     plan = read_table(args.cover_points, ["name", "builds", "description"], failures)
+    known_missed = {}
+    for item in args.known_missed:
+        name, _, reason = item.partition("=")
+        if name not in {row[1][0] for row in plan}:
+            failures.add(f"COVERAGE_KNOWN_MISSED names {name}, which is not a planned point")
+        known_missed[name] = reason.strip() or "no reason given"
     cover_lines = []
     planned = set()
     for number, (name, builds, _) in plan:
@@ -331,11 +340,18 @@ def main():
             missed = [seen for seen in bins if cover_hits[seen][build] == 0]
             where = "any build" if build == "any" else f"build {build}"
             hits = sum(cover_hits[seen][build] for seen in bins)
-            if missed:
+            if missed and name in known_missed:
+                print(f"KNOWN MISSED cover point {name} in {where}: {known_missed[name]} "
+                      f"(COVERAGE_KNOWN_MISSED, not counted)")
+            elif missed:
                 bins_missed = f" ({' '.join(sorted(missed))})" if missed != [name] else ""
                 failures.add(f"cover point {name} missed in {where}{bins_missed}")
+            elif name in known_missed:
+                print(f"cover point {name} is hit although listed in COVERAGE_KNOWN_MISSED: "
+                      f"take it off the list")
             cover_lines.append(f"cover {name}: {where} {hits} hits"
-                               + (", MISSED" if missed else ""))
+                               + ((", KNOWN MISSED" if name in known_missed else ", MISSED")
+                                  if missed else ""))
     for name in excluded_covers:
         if name not in planned:
             failures.add(f"{args.exclusions}: point exclusion {name} is not in "
