@@ -291,3 +291,45 @@ are not part of the product or of ``make formal``.
        record of the burst), so a burst can cross a 4 KB page or the ring's end
      - not decided: bounded model checking ran past 1,200 s before reaching the step of the
        first crossing
+
+Histogram bank
+--------------
+
+One accumulator bank (``bmb_accum_bank`` with its queue, the read-modify-write stages,
+forwarding, in-flight merge, write-back hold and the scan slot) has no passing proof yet,
+so ``dv/formal`` holds no proof of it and ``make formal`` does not run one. We tried a
+harness at 2 pixels of 8 words (4 rows), 6-bit counters and a 4-entry queue, with a held,
+freely chosen row, a shadow of the increments pushed to it and an invariant that ties the
+stored word and the increments waiting in the push stage, the queue and the read,
+syndrome and correct stages to the shadow. k-induction at depths 4 and 8 gave
+counterexamples from unreachable states, the base case then stalled at step 3 for over ten
+minutes, and PDR ran for 15 minutes without a verdict. The saturating add of merged groups
+of increments against the model is the likely hard part, and a lemma for it on its own is
+the next step.
+
+What does run is the same set of properties as concurrent SVA at the end of
+``bmb_accum_bank``, checked in every simulation of the accumulator:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Property
+     - Statement
+   * - Nothing lost or counted twice
+     - Each bank picks one row at random per run. From the row's first clear or scan write
+       on, a shadow word follows every increment pushed to it through a saturating model of
+       the counters and the clip count. A scan read of the row returns the shadow, and its
+       counters plus clip count equal the increments pushed since the row was zeroed,
+       unless the clip count is saturated. A maintenance write, an injection or an ECC error
+       met by an increment makes the row unknown until it is zeroed again.
+   * - Scan slot
+     - A scan request in a slot is granted, and a request is granted within 16 cycles,
+       where the slot was guarded (``read_block_i`` high three cycles before it).
+
+The guard in the slot property is there because a queue read issued just before the scan
+starts is not blocked (the scan raises its first request in the cycle it becomes active),
+and the hold stage it evicts takes the next slot. By reading the code, the first request
+of such a scan can then wait about 18 cycles, over the 16 that :doc:`accumulator` states.
+No test has shown it, and ``make test-accum`` saw no wait over 15 cycles. It is listed
+among the known issues of the README.
