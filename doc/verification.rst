@@ -1902,6 +1902,16 @@ count of passes, known failures and failures. It also writes the verdicts to
 Where the time goes
 ~~~~~~~~~~~~~~~~~~~
 
+A top-level compile is bound by the CPU time of GCC, not by one long file. We compiled the
+small build's simulator with coverage on an otherwise idle eight-core machine, four compile
+jobs each time (``make build-top-1 NPROC=4``). With Verilator's default of one joined file per
+job (four files) it took 524 s of wall time and 1,593 s of CPU, with part of that run sharing
+the machine with two short tests. With ``--output-groups 12`` (``TB_TOP_SPLIT``) it took 507 s
+and 1,660 s. Without joining (``--output-groups 0``, 265 files) every file took about 24 s of
+CPU, mostly the precompiled header of the flattened testbench class, so we stopped that run
+after 81 files. The default stays. Three such compiles, about 4,800 s of CPU, are a third of
+what eight cores give in half an hour.
+
 These figures come from ``make test TEST_JOBS=2 NPROC=2`` on the development machine while
 it was running about twice as many jobs as it has cores, so the wall times are long. The
 CPU times are the better guide.
