@@ -46,7 +46,7 @@ def prove(name, build, timeout):
     with open(log_path, "w") as log:
         proc = subprocess.Popen(["sby", "-f", "--prefix", work, config],
                                 cwd=os.path.dirname(config), stdout=log,
-                                stderr=subprocess.STDOUT, start_new_session=True)
+                                stderr=subprocess.STDOUT, process_group=0)
         try:
             code = proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:

@@ -71,7 +71,7 @@ def prove(args, row, config):
     with open(log_path, "w") as log:
         proc = subprocess.Popen(tool, cwd=folder,
                                 stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                start_new_session=True)
+                                process_group=0)
         try:
             code = proc.wait(timeout=args.timeout)
         except subprocess.TimeoutExpired:

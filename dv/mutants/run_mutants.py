@@ -103,11 +103,14 @@ def ccache_env(args):
 
 
 def run_cmd(cmd, log, timeout, cwd=REPO, env=None):
-    """Runs cmd in a process group of its own; returns its exit code or None on time-out."""
+    """Runs cmd in a process group of its own; returns its exit code or None on time-out.
+    The group stays in our session: a new session gets a scheduler autogroup of its own, and
+    the autogroups share the CPU equally whatever their nice values, so a niced row would
+    take as much as the whole test stage."""
     log.write(f"$ {' '.join(shlex.quote(c) for c in cmd)}\n")
     log.flush()
     proc = subprocess.Popen(cmd, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-                            stdin=subprocess.DEVNULL, start_new_session=True,
+                            stdin=subprocess.DEVNULL, process_group=0,
                             env={**CHILD_ENV, **(env or {})})
     # Beside make test the rows run at the lowest priority and may hardly run at all, so the
     # time-out counts only the wall clock after make test (PAUSE, the --wait-while file)
