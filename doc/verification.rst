@@ -1837,12 +1837,19 @@ Continuous integration
 ``.ci/run`` runs seven stages, each a make target, and prints the machine's cores and memory
 first, the wall time of each stage (``.ci/run: stage lint passed in <seconds> s``) and a
 summary of all of them at the end. Lint runs first. Then the test stage runs, followed by
-the coverage merge and the Yosys elaboration. The formal proofs, the mutant rows and the
-proofs behind waived mutants start together with the test stage and run beside it under
-``nice -n 19``. They take the cores that the test stage leaves idle, most of all while its
-compiles tail off into a few long single-threaded files, and give them back whenever a test
-step is ready to run. Their logs are printed after the elaboration, each with its own wall
-time. A failing stage does not stop the others, and the run fails if any stage failed.
+the coverage merge, the Yosys elaboration, the formal proofs and the proofs behind waived
+mutants. The mutant rows start together with the test stage and run beside it under
+``nice -n 19``. They take the cores that the test stage leaves idle and give them back
+whenever a test step is ready to run, and after the test stage they have the machine to
+themselves. Their log is printed at the end with its own wall time. A failing stage does
+not stop the others, and the run fails if any stage failed.
+
+Two things make this work. Every row stays in the session of ``.ci/run``: Linux gives each
+session a scheduler group of its own (autogroup) and shares the CPU equally between the
+groups whatever their nice values, so rows started in sessions of their own took as much
+CPU as the whole test stage and the tests slowed to a fifth of their speed. The proofs do
+not run beside the tests, because their time-outs count wall time and a proof at the
+lowest priority used up its 1,200 s before it had run for five minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1861,11 +1868,11 @@ time. A failing stage does not stop the others, and the run fails if any stage f
    * - ``make elab``
      - Yosys elaboration of the default build
    * - ``make formal``
-     - the SymbiYosys proofs under ``dv/formal``, beside the test stage
+     - the SymbiYosys proofs under ``dv/formal`` (:doc:`formal`)
    * - ``make mutants``
      - every row of the mutation table, ``MUTANT_JOBS`` at a time, beside the test stage
    * - ``make mutant-proofs``
-     - the equivalence proofs behind the waived rows, beside the test stage
+     - the equivalence proofs behind the waived rows
 
 The mutation runner starts its rows at once but takes the baselines only when ``make test``
 has ended. ``.ci/run`` keeps the file ``build/logs/ci-test.running`` while the test stage

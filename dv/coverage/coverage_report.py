@@ -24,6 +24,7 @@ UNITS = [
     ("regs", "registers", [f"{TOP_INSTANCE}.u_regs"]),
 ]
 BLOCK = "block"
+PACKAGES = {"bmb_pkg"}
 TOP = "top"
 
 ROW = re.compile(r"^(\S+)\s+(\d+)/(\d+)\s+(\d+\.\d)%\s+(\d+)/(\d+)\s+(\d+\.\d)%\s+(PASS|FAIL|KNOWN)$")
@@ -107,6 +108,10 @@ def unit_of(hierarchy):
             if hierarchy == instance or hierarchy.startswith(instance + "."):
                 return unit
     if hierarchy == TOP_INSTANCE or hierarchy.startswith(TOP_INSTANCE + "."):
+        return TOP
+    # Verilator files the functions of a package under the package, not under the instance
+    # that calls them, so they count to the block only
+    if hierarchy.split(".")[0] in PACKAGES:
         return TOP
     return None
 

@@ -42,6 +42,7 @@ def prove(args, row, config):
     gold = os.path.join(folder, "gold")
     gate = os.path.join(folder, "gate")
     shutil.copytree(os.path.join(REPO, args.rtl), gold)
+    shutil.copytree(os.path.join(REPO, args.rtl), gate)
     ok, message = run_mutants.apply_row(row, args.rtl, gate)
     if not ok:
         return "stale", message

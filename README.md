@@ -93,9 +93,9 @@ The test command, which CI runs on a clean clone, is
 ```
 
 It installs NumPy and SciPy into a virtual environment under `build/`, and ccache with
-apt-get when it is missing. It runs `make lint` first, then `make test`, `make coverage` and
-`make elab` in turn. `make formal`, `make mutants` and `make mutant-proofs` start together
-with `make test` and run beside it at the lowest priority (`nice -n 19`), so they take only
+apt-get when it is missing. It runs `make lint` first, then `make test`, `make coverage`,
+`make elab`, `make formal` and `make mutant-proofs` in turn. `make mutants` starts together
+with `make test` and runs beside it at the lowest priority (`nice -n 19`), so it takes only
 the cores that the tests leave idle. Each stage prints its wall time as a line
 `.ci/run: stage <name> passed in <seconds> s`, and a summary follows at the end. A failing
 stage does not stop the others, and the run fails if any stage failed. `make test` runs one
