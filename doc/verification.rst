@@ -1558,10 +1558,72 @@ A unit whose shortfall is known and explained can be listed in ``COVERAGE_KNOWN_
 the ``Makefile``, with its reason in ``COVERAGE_REASON_<unit>``, as the test stage does for
 known failures. Its row reads ``KNOWN``, and the target prints the shortfall and the reason
 but does not fail on it. A listed unit that meets the target prints a note to take it off
-the list. No unit is listed at present.
+the list. No unit is listed at present. Functions of ``bmb_pkg`` are filed by Verilator
+under the package, not under the instance that calls them, so they count to the block only.
 
-The figures of this version have not been recorded yet. ``make coverage`` after a full
-``make test`` gives them in ``build/coverage/report.txt``.
+A cover point that no test reaches yet can be listed in ``COVERAGE_KNOWN_MISSED``, with its
+reason in ``COVERAGE_REASON_<point>``, in the same way. The target prints it as
+``KNOWN MISSED``. One point is listed. ``cover_sweep_queued_record`` (a wrap sweep marks a
+record in the result store's queue, its input register or the ring's staging) is missed,
+because no test holds a record there while a sweep passes over it. That needs a record held
+back for a quarter wrap, for example by AWREADY held low, and it is in the known issues of
+the README.
+
+The figures below come from ``make coverage`` after the ``make test`` of one ``.ci/run`` of
+this version, 79 tests over the three builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 15 20 15
+
+   * - Unit
+     - Lines
+     - %
+     - Branches
+     - %
+   * - block
+     - 3,316 of 3,397
+     - 97.6
+     - 1,265 of 1,300
+     - 97.3
+   * - ingress
+     - 268 of 268
+     - 100.0
+     - 76 of 76
+     - 100.0
+   * - accumulator
+     - 477 of 492
+     - 97.0
+     - 178 of 179
+     - 99.4
+   * - peak search
+     - 344 of 344
+     - 100.0
+     - 125 of 125
+     - 100.0
+   * - fine estimator
+     - 490 of 509
+     - 96.3
+     - 180 of 191
+     - 94.2
+   * - sequencer
+     - 393 of 395
+     - 99.5
+     - 142 of 143
+     - 99.3
+   * - result store
+     - 446 of 460
+     - 97.0
+     - 197 of 197
+     - 100.0
+   * - registers
+     - 816 of 825
+     - 98.9
+     - 362 of 372
+     - 97.3
+
+52 of the 53 cover points were hit. The exclusion file holds no row, because every unit
+meets the target without one.
 
 Mutation testing
 ----------------
