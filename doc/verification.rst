@@ -1165,10 +1165,10 @@ Cover points
 
 The cover points of the test plan are cover properties in ``dv/tb/bmb_tb_cover.sv``, which
 the testbench binds into ``bmb_tcspc`` as ``u_tb_cover``. They read the design's internal
-signals through hierarchical names. A simulator compiled with ``--coverage-user``
-(``make build-top-0 TB_TOP_VFLAGS=--coverage-user``) counts every property and writes the
-counts to the file given with ``+verilator+coverage+file+<file>``
-(``TB_TOP_PLUSARGS``). Without the flag the properties are not compiled. In the database a
+signals through hierarchical names. Every test simulator of ``make test`` is compiled with
+``--coverage-user`` (Coverage below), counts every property and writes the counts to the
+test's data file. A simulator compiled without it (a mutation row's) leaves the properties
+out. In the database a
 point is a ``v_user`` point whose comment is the property's label, so ``verilator_coverage``
 shows ``cover_queue_full`` at ``bmb_tb_top.u_dut.u_tb_cover.cover_queue_full``.
 ``dv/coverage/cover_points.tsv`` lists every label with the builds in which it must be hit,
@@ -1195,108 +1195,128 @@ frame in the fine estimator.
 
    * - Point
      - Property
-     - Test expected to hit it
+     - Tests that hit it (most hits first)
      - Builds
    * - return in the first coarse bin
      - ``cover_first_coarse_bin``
-     - ``test-top-corners``, ``test-top-two_bin``
+     - ``test-top-throughput``, ``test-top-wide-throughput``, ``test-top-single_bank`` and
+       36 more
      - any
    * - return in the last coarse bin
      - ``cover_last_coarse_bin``
-     - ``test-top-corners``, ``test-top-two_bin``
+     - ``test-top-inject_double``, ``test-top-host_lg_inject``,
+       ``test-top-wide-inject_double`` and 31 more
      - any
    * - two targets in one coarse bin, two returns
      - ``cover_two_returns_one_window``
-     - ``test-top-corners``
+     - ``test-top-throughput``, ``test-top-wide-throughput``, ``test-top-inject_address_1``
+       and 62 more
      - any
    * - two targets in one coarse bin, merged
      - ``cover_merged_return``
-     - ``test-top-corners``
+     - ``test-top-inject_address_6``, ``test-top-inject_address_5``,
+       ``test-top-inject_address_3`` and 61 more
      - any
    * - saturated bin
      - ``cover_saturated_bin``
-     - ``test-top-corners``, ``test-top-clip_fine``
+     - ``test-top-small-inject_double``, ``test-top-wide-inject_double``,
+       ``test-top-inject_double`` and 14 more
      - any
    * - ECC error during the peak search
      - ``cover_ecc_in_search``
-     - ``test-top-ecc_mid_search``, ``test-top-ecc``
+     - ``test-top-inject_address_6``, ``test-top-inject_address_4``,
+       ``test-top-inject_address_7`` and 13 more
      - any
    * - reset in the fine phase with a lost marker
      - ``cover_reset_fine_lost_marker``
-     - ``test-top-reset_fine_lost_marker``, ``test-top-reset``
+     - ``test-top-reset``
      - any
    * - forward from the read stage, lane 0, lane 1, both lanes
      - ``cover_forward_read_lane0``, ``cover_forward_read_lane1``,
        ``cover_forward_read_both``
-     - ``test-top-throughput``, ``test-top-corners``
+     - each: ``test-top-small-throughput``, ``test-top-wide-throughput``,
+       ``test-top-throughput`` and 3 more
      - any
    * - forward from the syndrome stage, lane 0, lane 1, both lanes
      - ``cover_forward_syndrome_lane0``, ``cover_forward_syndrome_lane1``,
        ``cover_forward_syndrome_both``
-     - ``test-top-throughput``, ``test-top-corners``
+     - each: ``test-top-small-throughput``, ``test-top-wide-throughput``,
+       ``test-top-throughput`` and 1 more
      - any
    * - forward from the correct stage, lane 0, lane 1, both lanes
      - ``cover_forward_correct_lane0``, ``cover_forward_correct_lane1``,
        ``cover_forward_correct_both``
-     - ``test-top-throughput``, ``test-top-corners``
+     - each: ``test-top-small-throughput``, ``test-top-wide-throughput``,
+       ``test-top-throughput`` and 1 more
      - any
    * - forward into the hold stage, lane 0, lane 1, both lanes
      - ``cover_forward_hold_lane0``, ``cover_forward_hold_lane1``,
        ``cover_forward_hold_both``
-     - ``test-top-throughput``, ``test-top-corners``
+     - each: ``test-top-small-throughput``, ``test-top-throughput``,
+       ``test-top-wide-throughput`` and 3 more
      - any
    * - same-row merge in a bank queue
      - ``cover_queue_merge``
-     - ``test-top-throughput``
+     - ``test-top-small-throughput``, ``test-top-wide-throughput``, ``test-top-throughput``
+       and 7 more
      - any
    * - full bank queue
      - ``cover_queue_full``
-     - ``test-top-single_bank``, ``test-top-throughput``
+     - ``test-top-throughput``, ``test-top-wide-throughput``, ``test-top-small-throughput``
+       and 1 more
      - any
    * - clips on both lanes in one cycle
      - ``cover_clip_both_lanes``
-     - ``test-top-corners``, ``test-top-throughput``
+     - ``test-top-small-clip_fine``, ``test-top-clip_fine``, ``test-top-wide-clip_fine``
+       and 6 more
      - any
    * - the scan's guaranteed slot under full traffic
      - ``cover_scan_slot_full_traffic``
-     - ``test-top-throughput``, ``test-top-single_bank``
+     - ``test-top-wide-throughput``, ``test-top-throughput``, ``test-top-wide-corners`` and
+       31 more
      - any
    * - abort by a backward jump, a forward jump, the marker timeout
      - ``cover_abort_jump_back``, ``cover_abort_jump_forward``,
        ``cover_abort_marker_timeout``
-     - ``test-top-abort``, ``test-top-abort_phases``, ``test-top-marker_timeout``
+     - ``cover_abort_jump_back`` by ``test-top-abort_phases``; ``cover_abort_jump_forward``
+       by ``test-top-abort_queue_full``; ``cover_abort_marker_timeout`` by
+       ``test-top-marker_timeout``
      - any
    * - LG error words STALE, CORRUPT, EMPTY, NO-SNAPSHOT
      - ``cover_word_stale``, ``cover_word_corrupt``, ``cover_word_empty``,
        ``cover_word_no_snapshot``
-     - ``test-top-sweep_stale``, ``test-top-table_inject``, ``test-top-registers``,
-       ``test-top-snapshot``
+     - ``cover_word_stale`` by ``test-top-age_long``; ``cover_word_corrupt`` by
+       ``test-top-table_inject``; ``cover_word_empty`` by ``test-top-snapshot``;
+       ``cover_word_no_snapshot`` by ``test-top-snapshot``
      - any
    * - full ring, ring wrap
      - ``cover_ring_full``, ``cover_ring_wrap``
-     - ``test-top-ring``, ``test-top-ring_wrap``
+     - each: ``test-top-ring_wrap``, ``test-top-ring``
      - any
    * - SLVERR, DECERR, response timeout
      - ``cover_ring_slverr``, ``cover_ring_decerr``, ``cover_ring_response_timeout``
-     - ``test-top-ring_errors``, ``test-top-ring``
+     - each: ``test-top-ring_errors``
      - any
    * - full interrupt queue with LOST
      - ``cover_irq_full_lost``
-     - ``test-top-registers``
+     - ``test-top-small-registers``, ``test-top-registers``
      - any
    * - each interrupt class
      - ``cover_irq_threshold``, ``cover_irq_overflow``, ``cover_irq_error``,
        ``cover_irq_self_test``
-     - ``test-top-ring``, ``test-top-registers``, ``test-top-selftest``
+     - ``cover_irq_threshold`` by ``test-top-ring``; ``cover_irq_overflow`` by
+       ``test-top-ring``; ``cover_irq_error`` by ``test-top-small-inject_double``;
+       ``cover_irq_self_test`` by ``test-top-selftest_timeout``
      - any
    * - sweep marks a queued record, a table entry, a held frame timestamp
      - ``cover_sweep_queued_record``, ``cover_sweep_table_entry``,
        ``cover_sweep_frame_timestamp``
-     - ``test-top-age_long``, ``test-top-sweep_stale``, ``test-top-sweep``
+     - none for ``cover_sweep_queued_record`` (known missed)
      - any
    * - each self-test pass bit
      - ``cover_selftest_pass_0`` to ``cover_selftest_pass_5``
-     - ``test-top-selftest``
+     - each: ``test-top-sweep_stale``, ``test-top-selftest_timeout``,
+       ``test-top-disable_phases`` and 5 more
      - any
    * - self-test timeout
      - ``cover_selftest_timeout``
@@ -1304,16 +1324,15 @@ frame in the fine estimator.
      - any
    * - each build
      - ``cover_build_default``, ``cover_build_small``, ``cover_build_wide``
-     - ``test-top-smoke``, ``test-top-small-smoke``, ``test-top-wide-smoke``
+     - ``cover_build_default`` by ``test-top-throughput``; ``cover_build_small`` by
+       ``test-top-small-inject_double``; ``cover_build_wide`` by
+       ``test-top-wide-throughput``
      - 0, 1, 2
 
-The third column names the tests whose stimulus, as read from their code, should reach each
-point. These counts have not been read from a database yet. The compile of the default build
-with ``--coverage-user`` (``make build-top-0 TB_TOP_VFLAGS=--coverage-user NPROC=2``) was
-stopped before it finished, so no test has run with the properties and no point is known to
-be hit. For the same reason no directed test has been written for a missing point. The
-module has so far passed only Verilator's lint pass over the testbench top in the default
-and small builds, with and without ``--coverage-user``.
+The third column comes from the data files of one ``.ci/run`` of this version: the tests
+whose runs hit every property of the row, the most hits first. One point,
+``cover_sweep_queued_record``, was hit by no test, and ``make coverage`` lists it as known
+missed (Coverage below).
 
 Known failures
 --------------
