@@ -149,6 +149,8 @@ target that measured it.
 | Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | `bmb_seq` of this release clean: 0 unrouted nets, 0 violations, worst setup +446.0 ps (WC) and +1,077.3 ps (BC), worst hold +17.1 ps (WC) and +18.8 ps (BC), 6,515 cells, 843 um^2. `bmb_peak` clean: 0 unrouted nets, 0 violations, worst setup +319.6 ps (WC) and +792.4 ps (BC), worst hold +34.3 ps (WC) and +29.1 ps (BC), 31,963 cells, 4,287 um^2. `bmb_regs` as it stood before the register changes of the last two releases clean: worst setup +564.4 ps (WC), worst hold +37.0 ps (BC), 32,872 cells. Other units not laid out | `make pnr UNIT=bmb_seq`, `make pnr UNIT=bmb_peak`, `make pnr UNIT=bmb_regs` |
 | Every output of a laid-out unit known after reset from an all-X start, gate level | `bmb_seq`: all 20 outputs (266 bits) known; `bmb_peak`: all 5 outputs (71 bits) known; `bmb_regs`: all 10 outputs (3,604 bits) known | `make gate-reset UNIT=bmb_seq`, `make gate-reset UNIT=bmb_peak`, `make gate-reset UNIT=bmb_regs` |
 | Every deliberate test bug killed or proved equivalent, at most two waived by argument | 33 rows: 28 killed, 2 proved equivalent (M0029, M0030), 2 waived by argument (M0008, M0010), 1 known survivor (M0033) | `make mutants`, `make mutant-proofs` |
+| 90% of lines and branches of the RTL, block and each unit, and every cover point of the test plan | block 97.6% of lines and 97.3% of branches; ingress 100.0/100.0, accumulator 97.0/99.4, peak search 100.0/100.0, fine estimator 96.3/94.2, sequencer 99.5/99.3, result store 97.0/100.0, registers 98.9/97.3 (lines/branches %, 79 tests over the three builds, no exclusion); 52 of 53 cover points hit, `cover_sweep_queued_record` missed (known issues) | `make coverage` after `make test` |
+| Formal proofs at small sizes: order, nothing lost or duplicated, progress | proved by induction: `bmb_fifo` (depths 1, 3 and 4), `bmb_skid`, one ingress lane (accepted equal forwarded plus dropped), the interrupt queue (order, no loss with room, LOST at a full queue) and the ring writer (pointer moves only on OKAY, no burst across 4 KB or the ring's end, AW and W beat counts agree, at most four outstanding, with one assumption beyond the specification, see known issues); no proof of the histogram bank | `make formal` |
 | CI within half an hour on eight cores | not met: 2,574 s on a fresh clone with an empty HOME: lint 8 s, test 1,535 s (79 tests, the three top-level compiles 835 s), elab 11 s, mutants 994 s (33 rows), proofs 185 s beside the tests | `.ci/run` |
 
 The accuracy comparison accepts a record that matches the model with the ambient moved by
@@ -174,7 +176,25 @@ decision (see the fine estimator's Testbench files section). The range must stil
   synthesis runs. A timing estimate of the result store alone gave it +57 ps, which
   `make synth` of the whole block did not show. It could be written as XOR reductions over
   constant masks.
-- Not run yet: `make coverage` and `make formal`.
+- The histogram bank has no formal proof. k-induction gave counterexamples from
+  unreachable states and then stalled, and PDR ran for 15 minutes without a verdict (Formal
+  proofs document, Histogram bank). Its properties (nothing lost or counted twice on a
+  tracked row, the scan slot) run as assertions in every simulation of the accumulator.
+- Clearing `ENABLE` again while the ring writer waits to re-arm lets an OKAY response of a
+  burst of the previous ring move `RING_WPTR` of the new ring, although none of its records
+  has been written. The ring proof found it, and it assumes `ENABLE` stays set through that
+  wait. The Result store document does not say what a cut-short wait does.
+- By reading the code, a queue read issued just before a scan starts is not blocked and
+  evicts the hold stage into the next scan slot, so the first request of that scan can wait
+  about 18 cycles, over the 16 that the Accumulator document states. No test has shown it,
+  and the bank's slot assertion leaves out exactly that slot.
+- Two deliberate faults of the proofs were not shown to fail: a burst that ignores its
+  16-slot group (bounded model checking past 1,200 s without reaching the crossing) and a
+  LOST bit not set at a full interrupt queue (only the induction step fails, because 16
+  entries take more steps than the base case).
+- The cover point `cover_sweep_queued_record` (a wrap sweep marking a record that waits in
+  the result store) is hit by no test, because no test holds a record there for a quarter
+  wrap. `make coverage` lists it in `COVERAGE_KNOWN_MISSED`.
 - Layout (`make pnr`, unit by unit, see the Layout document): `bmb_seq` and `bmb_peak` of this release and `bmb_regs` as it stood two releases ago have a clean layout, and no other unit has been laid out. The block has
   not been assembled from units, and no functional test runs on a gate-level netlist;
   `make gate-reset` only checks that a laid-out unit's outputs are known after reset.
