@@ -151,7 +151,7 @@ target that measured it.
 | Every deliberate test bug killed or proved equivalent, at most two waived by argument | 33 rows: 28 killed, 2 proved equivalent (M0029, M0030), 2 waived by argument (M0008, M0010), 1 known survivor (M0033) | `make mutants`, `make mutant-proofs` |
 | 90% of lines and branches of the RTL, block and each unit, and every cover point of the test plan | block 97.6% of lines and 97.3% of branches; ingress 100.0/100.0, accumulator 97.0/99.4, peak search 100.0/100.0, fine estimator 96.3/94.2, sequencer 99.5/99.3, result store 97.0/100.0, registers 98.9/97.3 (lines/branches %, 79 tests over the three builds, no exclusion); 52 of 53 cover points hit, `cover_sweep_queued_record` missed (known issues) | `make coverage` after `make test` |
 | Formal proofs at small sizes: order, nothing lost or duplicated, progress | proved by induction: `bmb_fifo` (depths 1, 3 and 4), `bmb_skid`, one ingress lane (accepted equal forwarded plus dropped), the interrupt queue (order, no loss with room, LOST at a full queue) and the ring writer (pointer moves only on OKAY, no burst across 4 KB or the ring's end, AW and W beat counts agree, at most four outstanding, with one assumption beyond the specification, see known issues); no proof of the histogram bank | `make formal` |
-| CI within half an hour on eight cores | not met: 2,574 s on a fresh clone with an empty HOME: lint 8 s, test 1,535 s (79 tests, the three top-level compiles 835 s), elab 11 s, mutants 994 s (33 rows), proofs 185 s beside the tests | `.ci/run` |
+| CI within half an hour on eight cores | not met: about 3,100 s (52 min) on a fresh clone with an empty HOME, with the mutant rows beside the tests: lint 9 s, test 2,047 s (79 tests; three top-level compiles of about 900 s and 1,800 s of CPU each; the tests take about half as long again as before with coverage and the new assertions, 520 s against 321 s for `test-top-throughput`), coverage 6 s, elab 19 s, mutants done 3,084 s after the start (33 rows, 6,625 s of CPU). In that run `make formal` and `make mutant-proofs` failed, the first by time-out at the lowest priority and the second on a runner fault; both now run after the tests and passed on their own (188 s, and 238 s and 159 s) | `.ci/run`, `make formal`, `make mutant-proofs` |
 
 The accuracy comparison accepts a record that matches the model with the ambient moved by
 one background step where the floored fixed-point background falls on the other side of a
@@ -248,8 +248,12 @@ decision (see the fine estimator's Testbench files section). The range must stil
   Not covered).
 - `rtl/bmb_regs.sv` has 620 lines of logic before its assertions, over the 600 at which the
   other files were split.
-- `.ci/run` took 2,574 s (42 min 54 s) on an idle eight-core machine, over the half hour:
-  the test stage 1,535 s, of which 835 s were the three top-level compiles, and the
-  mutants 994 s. The small and wide builds now run the corner, model, campaign and
-  throughput tests with C++ optimization, and the host injection tests added much
-  generated code. Coverage and formal are not in CI yet.
+- `.ci/run` takes about 52 minutes on an eight-core machine, over the half hour. The
+  three top-level compiles take about 1,800 s of CPU each and the 79 tests about 8,900 s,
+  half as long again as before they were compiled with coverage and the new assertions;
+  which of the two costs more was not measured. The mutant rows now run beside the tests at
+  the lowest priority with their C++ shared through ccache, and they end about 17 minutes
+  after the tests. The last full `.ci/run` used the earlier stage order, in which
+  `make formal` and `make mutant-proofs` ran beside the tests and failed. Both passed on
+  their own after they were moved behind the tests (Verification document, Continuous
+  integration).
