@@ -2199,17 +2199,18 @@ a process per test (Environment), because the small and wide builds are now comp
 ``-O1`` and the host injection tests add much generated code. Each accumulator row of
 ``make mutants`` compiles the accumulator's testbench three times, about 360 s a row.
 
-The present arrangement, with the background stages and ccache, has not been run as a
-whole. From that run we estimate about 37 min on an idle eight-core machine. The test stage
-stays the critical path at about 1,500 s. Its cores are busy for about 80% of that time,
-with about 6,100 s of simulation and about 3,700 s of compiles, if the small and wide builds
-at ``-O1`` now cost what the default build cost under Where the time goes. That leaves some
-2,400 core-seconds for the background stages. The mutants took 5,499 s of CPU time for 30
-rows in the run under Mutation testing (Run time), and with ccache the unit rows should need
-less. What does not fit beside the test stage then runs after it, roughly 500 s on
-eight cores. This estimate does not include the formal proofs, whose CPU time was not
-measured, and it assumes that the tests run as fast beside niced compiles as alone, which
-was not measured either.
+The present arrangement ran once as a whole on a fresh clone with an empty HOME, eight
+cores, with the formal proofs and the mutant proofs still beside the tests. It took about
+3,100 s: lint 9 s, test 2,047 s, coverage 6 s, elab 19 s, and the mutants ended 3,084 s
+after the start (33 rows, 6,625 s of CPU; 28 killed, 2 proved, 2 waived by argument, 1
+known survivor). The three top-level compiles took 878 to 945 s each, about 1,800 s of CPU
+apiece, and the tests 8,937 s of CPU, against about 6,100 s before they carried coverage
+and the new assertions (``test-top-throughput`` 504 s of CPU against 321 s of wall time
+before). The formal proofs timed out there at the lowest priority, and the mutant proofs
+failed on a fault of their runner that is now fixed. Moved behind the tests, ``make formal``
+took 188 s and ``make mutant-proofs`` proved both rows (238 s and 159 s) on their own. So
+the test stage is the critical path, and at about 4,800 s of compiles and 8,900 s of tests
+it alone needs more than half an hour of eight cores.
 
 The ``-Wall`` pass waives SYNCASYNCNET, because every assertion's ``disable iff (!rst_ni)``
 reads the reset synchronously. The reset-use pass (``lint-reset-<build>``) defines
