@@ -1,7 +1,8 @@
 // Histogram accumulator of both halves in eight one-port SRAM banks. The lane stage merges
 // two increments of one word and steers each request to the queue of its bank, where the
 // bank's read-modify-write pipeline applies it. The scan and clear engines and the
-// maintenance port borrow the bank ports at lower priority. ECC events of all banks are
+// maintenance port borrow the bank ports at lower priority, except that the scan and
+// maintenance each own one phase of a shared 16-cycle schedule. ECC events of all banks are
 // logged, counted and turned into per-pixel error bits here.
 module bmb_accum
   import bmb_pkg::*;
@@ -65,12 +66,20 @@ module bmb_accum
   localparam int unsigned IncBits = 2;
   localparam int unsigned EventCountBits = clog2(Banks + 1);
 
-  // The scan owns one port slot in every SlotPeriod cycles of each bank. Reads are held
-  // back ReadToWriteback cycles earlier, so no eviction can claim that slot.
+  // The scan owns phase 0 of each bank's port and maintenance owns MaintPhase. Reads are held
+  // back ReadToWriteback cycles before either slot, so no eviction can claim it. The
+  // maintenance row is also kept from being read during the MaintGuard cycles before its slot.
   localparam int unsigned SlotPeriod = 16;
   localparam int unsigned SlotBits = clog2(SlotPeriod);
   localparam int unsigned ReadToWriteback = 3;
+  localparam int unsigned MaintPhase = 8;
+  localparam int unsigned MaintGuard = 4;
   localparam logic [SlotBits-1:0] BlockPhase = SlotBits'(SlotPeriod - ReadToWriteback);
+  localparam logic [SlotBits-1:0] MaintSlot = SlotBits'(MaintPhase);
+  localparam logic [SlotBits-1:0] MaintBlockPhase = SlotBits'(MaintPhase - ReadToWriteback);
+  localparam logic [SlotBits-1:0] MaintGuardPhase = SlotBits'(MaintPhase - MaintGuard);
+  // Response of a maintenance read granted in its worst slot, counted from the taking edge
+  localparam int unsigned MaintBound = 24;
 
   // Bank and row of each lane
   logic [Lanes-1:0][       BankBits-1:0]              lane_bank;
@@ -129,6 +138,8 @@ module bmb_accum
   // Port schedule
   logic [SlotBits-1:0] slot_phase_q;
   logic                scan_active;
+  logic                scan_launch;
+  logic                maint_guard;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -137,6 +148,10 @@ module bmb_accum
       slot_phase_q <= slot_phase_q + 1'b1;
     end
   end
+
+  // A scan may only start requesting where the read block already covers its next slot
+  assign scan_launch = slot_phase_q < BlockPhase;
+  assign maint_guard = (slot_phase_q >= MaintGuardPhase) && (slot_phase_q < MaintSlot);
 
   // Bank-side signals
   logic     [Banks-1:0][         1:0]                 bank_busy;
@@ -198,7 +213,11 @@ module bmb_accum
     assign push_valid[1] = take[1] && !same_word && (lane_bank[1] == BankBits'(bank));
     assign push_row = lane_row;
     assign push_inc = lane_inc;
+    logic read_block;
+
     assign maint_req[bank] = (maint_state_q == MaintIssue) && (maint_q.bank == BankBits'(bank));
+    assign read_block = (scan_active && (slot_phase_q == BlockPhase))
+        || (maint_req[bank] && (slot_phase_q == MaintBlockPhase));
     assign inject_enable[bank] = inject_i.arm && !inject_used_q && inject_row_ok
         && (inject_i.bank == BankBits'(bank));
 
@@ -214,7 +233,9 @@ module bmb_accum
         .push_inc_i               (push_inc),
         .queue_count_o            (queue_count[bank]),
         .scan_slot_i              (slot_phase_q == '0),
-        .read_block_i             (scan_active && (slot_phase_q == BlockPhase)),
+        .maint_slot_i             (slot_phase_q == MaintSlot),
+        .maint_guard_i            (maint_guard),
+        .read_block_i             (read_block),
         .drain_i                  (drain_i),
         .busy_o                   (bank_busy[bank]),
         .scan_req_i               (scan_req[bank]),
@@ -278,6 +299,7 @@ module bmb_accum
       .cmd_i              (scan_cmd_i),
       .busy_o             (scan_busy_o),
       .active_o           (scan_active),
+      .launch_i           (scan_launch),
       .req_o              (scan_req),
       .write_o            (scan_write),
       .row_o              (scan_row),
@@ -485,6 +507,24 @@ module bmb_accum
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(maint_grant));
   assert property (@(posedge clk_i) disable iff (!rst_ni) maint_returned |->
                    maint_state_q == MaintRead);
+
+  // Every maintenance request is answered within MaintBound cycles under any traffic
+  logic [5:0] maint_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_age_q <= '0;
+    end else if (maint_valid_i && maint_ready_o) begin
+      maint_age_q <= 6'd1;
+    end else if (maint_rsp_valid_o) begin
+      maint_age_q <= '0;
+    end else if (maint_age_q != '0 && !(&maint_age_q)) begin
+      maint_age_q <= maint_age_q + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   maint_age_q != '0 && !maint_rsp_valid_o |-> maint_age_q < 6'(MaintBound));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(inject_hit));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

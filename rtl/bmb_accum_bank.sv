@@ -2,8 +2,8 @@
 // the bank's one SRAM port. A request for a word that is already in flight never reads the
 // SRAM but merges into the stage that holds the word, so each word sits in at most one stage.
 // The hold stage keeps the newest value of its word and writes it back only when a different
-// word arrives, when its half is drained or when a maintenance access wants it. The SECDED
-// code of the port and the data side of the syndrome and correct stages are in bmb_accum_ecc.
+// word arrives, when its half is drained or when a maintenance access wants it. The scan and
+// maintenance each win the port in a phase of their own. SECDED is in bmb_accum_ecc.
 module bmb_accum_bank
   import bmb_pkg::*;
 #(
@@ -29,6 +29,8 @@ module bmb_accum_bank
 
     // Port schedule and drain
     input  logic       scan_slot_i,
+    input  logic       maint_slot_i,
+    input  logic       maint_guard_i,
     input  logic       read_block_i,
     input  logic [1:0] drain_i,
     output logic [1:0] busy_o,
@@ -269,6 +271,9 @@ module bmb_accum_bank
   logic evict;
   logic flush_wanted;
   logic scan_first;
+  logic maint_clear;
+  logic maint_first;
+  logic maint_row_block;
   logic flush;
   logic hold_writing;
   logic absorb;
@@ -276,29 +281,37 @@ module bmb_accum_bank
   logic port_taken;
   logic clear_go;
   logic scan_go;
-  logic maint_clear;
   logic maint_go;
+
+  // Maintenance keeps off a word that the pipeline or the hold stage will write back
+  assign maint_clear =
+      !(read1_valid_q && (read1_kind_q == KindRmw) && (read1_row_q == maint_row_i))
+      && !(syn_valid_q && (syn_kind_q == KindRmw) && (syn_row_q == maint_row_i))
+      && !(fix_rmw && (fix_row_q == maint_row_i))
+      && !(hold_valid_q && (hold_row_q == maint_row_i));
+
+  // The maintenance row is not read in the four cycles before its slot. Together with the
+  // read block three cycles ahead and the hold stage's write-back, this keeps the row out of
+  // every stage when the slot comes.
+  assign maint_row_block = maint_guard_i && maint_req_i && (head.row == maint_row_i);
 
   assign evict = fix_rmw && hold_valid_q;
   assign flush_wanted = hold_valid_q && (drain_i[hold_row_q[RowBits-1]]
       || (maint_req_i && (maint_row_i == hold_row_q)));
   assign scan_first = scan_slot_i && scan_req_i && !evict;
-  assign flush = flush_wanted && !fix_rmw && !scan_first;
+  assign maint_first = maint_slot_i && maint_req_i && maint_clear && !evict && !scan_first;
+  assign flush = flush_wanted && !fix_rmw && !scan_first && !maint_first;
   assign hold_writing = evict || flush;
   assign absorb = match_hold && !hold_writing;
-  assign read_go = head_valid && !in_flight && !evict && !scan_first && !flush && !read_block_i;
+  assign read_go = head_valid && !in_flight && !evict && !scan_first && !maint_first && !flush
+      && !read_block_i && !maint_row_block;
   assign pop = match_read1 || match_syn || match_fix || absorb || read_go;
-  assign port_taken = evict || scan_first || flush || read_go;
-
-  // Maintenance keeps off a word that is in flight
-  assign maint_clear = !(read1_valid_q && (read1_row_q == maint_row_i))
-      && !(syn_valid_q && (syn_row_q == maint_row_i))
-      && !(fix_valid_q && (fix_row_q == maint_row_i))
-      && !(hold_valid_q && (hold_row_q == maint_row_i));
+  assign port_taken = evict || scan_first || maint_first || flush || read_go;
 
   assign clear_go = clear_req_i && !port_taken;
   assign scan_go = scan_first || (scan_req_i && !port_taken && !clear_req_i);
-  assign maint_go = maint_req_i && maint_clear && !port_taken && !clear_req_i && !scan_req_i;
+  assign maint_go = maint_first
+      || (maint_req_i && maint_clear && !port_taken && !clear_req_i && !scan_req_i);
 
   assign scan_grant_o = scan_go;
   assign clear_grant_o = clear_go;
@@ -364,6 +377,7 @@ module bmb_accum_bank
   logic      [    Slices-1:0]                 fix_corrected;
   logic      [    Slices-1:0]                 fix_uncorrectable;
   logic      [    Slices-1:0]                 fix_address;
+  logic                                       fix_untrusted;
   ecc_kind_e                                  event_kind;
   logic      [           1:0]                 event_slice;
   logic      [SliceCheck-1:0]                 event_syndrome;
@@ -390,20 +404,25 @@ module bmb_accum_bank
       .fix_corrected_o    (fix_corrected),
       .fix_uncorrectable_o(fix_uncorrectable),
       .fix_address_o      (fix_address),
+      .fix_untrusted_o    (fix_untrusted),
       .event_kind_o       (event_kind),
       .event_slice_o      (event_slice),
       .event_syndrome_o   (event_syndrome)
   );
 
   // Add with saturation and clip, into the hold stage. Note that fix_word comes straight from
-  // a register of u_ecc, so every late input of this add is made in this module.
+  // a register of u_ecc, so every late input of this add is made in this module. A word read
+  // with an uncorrectable or address error starts again from zero, because neither its
+  // counters nor its clip count can be trusted.
   delta_t fix_delta_merged;
+  logic [DataBits-1:0] fix_word_trusted;
   logic [DataBits-1:0] add_word;
   delta_t add_delta_in;
   logic [DataBits-1:0] added;
 
   assign fix_delta_merged = match_fix ? add_delta(fix_delta_q, widen(head.inc)) : fix_delta_q;
-  assign add_word = fix_rmw ? fix_word : hold_word_q;
+  assign fix_word_trusted = fix_untrusted ? '0 : fix_word;
+  assign add_word = fix_rmw ? fix_word_trusted : hold_word_q;
   assign add_delta_in = fix_rmw ? fix_delta_merged : widen(head.inc);
   assign added = add_saturating(add_word, add_delta_in);
 
@@ -669,38 +688,62 @@ module bmb_accum_bank
                    && scan_ret_data_o[ClipLsb+:ClipBits] != ClipMax[ClipBits-1:0] |->
                    word_total(scan_ret_data_o) == track_expect_pushed_q[2]);
 
-  // Scan slot. A read three cycles before a slot would evict the hold stage into it, so
-  // the slot is guaranteed only when read_block_i was high then. A request that meets no
-  // such unguarded slot is granted within 16 cycles.
+  // Scan slot. The port schedule blocks reads three cycles before every slot in which the
+  // scan may ask, so no eviction meets the slot and every scan access is granted within 16
+  // cycles.
   logic [2:0] read_block_q;
   logic [4:0] scan_wait_q;
-  logic       scan_exposed_q;
-  logic       slot_unguarded;
-
-  assign slot_unguarded = scan_slot_i && !read_block_q[2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_block_q   <= '0;
-      scan_wait_q    <= '0;
-      scan_exposed_q <= 1'b0;
+      read_block_q <= '0;
+      scan_wait_q  <= '0;
     end else begin
       read_block_q <= {read_block_q[1:0], read_block_i};
       if (scan_req_i && !scan_go) begin
-        scan_wait_q    <= scan_wait_q + 5'(!(&scan_wait_q));
-        scan_exposed_q <= scan_exposed_q || slot_unguarded;
+        scan_wait_q <= scan_wait_q + 5'(!(&scan_wait_q));
       end else begin
-        scan_wait_q    <= '0;
-        scan_exposed_q <= 1'b0;
+        scan_wait_q <= '0;
       end
     end
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   scan_slot_i && scan_req_i && read_block_q[2] |-> scan_grant_o);
+                   scan_slot_i && scan_req_i |-> read_block_q[2]);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   scan_req_i && !scan_grant_o && !scan_exposed_q && !slot_unguarded |->
-                   scan_wait_q < 5'd15);
+                   scan_slot_i && scan_req_i |-> scan_grant_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   scan_req_i && !scan_grant_o |-> scan_wait_q < 5'd15);
+
+  // Maintenance slot. A request holds its row until it is granted, and one that was pending
+  // through the whole guard before a slot wins that slot, so none waits 19 cycles.
+  logic [3:0] maint_guard_q;
+  logic [4:0] maint_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_guard_q <= '0;
+      maint_wait_q  <= '0;
+    end else begin
+      maint_guard_q <= {maint_guard_q[2:0], maint_guard_i};
+      if (maint_req_i && !maint_go) begin
+        maint_wait_q <= maint_wait_q + 5'(!(&maint_wait_q));
+      end else begin
+        maint_wait_q <= '0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   maint_req_i && !maint_go |=> maint_req_i && $stable(maint_row_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   maint_slot_i |-> maint_guard_q == 4'b1111 && !maint_guard_i && !scan_slot_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   maint_slot_i && maint_req_i && maint_wait_q >= 5'd4 |-> read_block_q[2]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   maint_slot_i && maint_req_i && maint_wait_q >= 5'd4 |-> maint_grant_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   maint_req_i && !maint_grant_o |-> maint_wait_q < 5'd19);
 `endif
 
 endmodule

@@ -44,6 +44,7 @@ module bmb_accum_ecc
     output logic [  Slices-1:0]                 fix_corrected_o,
     output logic [  Slices-1:0]                 fix_uncorrectable_o,
     output logic [  Slices-1:0]                 fix_address_o,
+    output logic                                fix_untrusted_o,
 
     // Event of the correct stage
     output ecc_kind_e                  event_kind_o,
@@ -155,6 +156,7 @@ module bmb_accum_ecc
     fix_corrected_o <= fixed_corrected;
     fix_uncorrectable_o <= fixed_uncorrectable;
     fix_address_o <= fixed_address;
+    fix_untrusted_o <= |(fixed_uncorrectable | fixed_address);
   end
 
   // Worst kind over the slices, named by its lowest slice

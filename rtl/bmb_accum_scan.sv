@@ -19,6 +19,7 @@ module bmb_accum_scan
     input  scan_cmd_t cmd_i,
     output logic      busy_o,
     output logic      active_o,
+    input  logic      launch_i,
 
     // Bank ports
     output logic [Banks-1:0]               req_o,
@@ -54,6 +55,7 @@ module bmb_accum_scan
   localparam int unsigned ClipLsb = CountersPerWord * CounterBits;
 
   logic                                         active_q;
+  logic                                         launch_wait_q;
   logic                                         half_q;
   logic                                         stopped_q;
 
@@ -84,6 +86,8 @@ module bmb_accum_scan
   logic                                         word_last;
   logic       [    DataBits-1:0]                word_data;
   logic                                         word_error;
+  logic                                         out_word_error_q;
+  logic       [    ClipBits-1:0]                out_trusted_clip;
   logic                                         pixel_error_q;
   logic                                         handshake;
   logic                                         all_read;
@@ -149,6 +153,7 @@ module bmb_accum_scan
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
+      launch_wait_q <= 1'b0;
       half_q <= 1'b0;
       stopped_q <= 1'b0;
       read_index_q <= '0;
@@ -161,7 +166,8 @@ module bmb_accum_scan
       deliver_word_q <= '0;
       pixel_error_q <= 1'b0;
     end else if (cmd_i.start && !busy_o) begin
-      active_q <= 1'b1;
+      active_q <= launch_i;
+      launch_wait_q <= !launch_i;
       half_q <= cmd_i.half;
       stopped_q <= 1'b0;
       read_index_q <= '0;
@@ -172,8 +178,14 @@ module bmb_accum_scan
       deliver_word_q <= '0;
       pixel_error_q <= 1'b0;
     end else begin
-      if (cmd_i.stop && active_q) begin
+      if (cmd_i.stop && (active_q || launch_wait_q)) begin
         stopped_q <= 1'b1;
+      end
+
+      // A start too close to a scan slot waits for the next launch phase
+      if (launch_wait_q && launch_i) begin
+        active_q <= 1'b1;
+        launch_wait_q <= 1'b0;
       end
 
       // Grants and returns
@@ -211,11 +223,15 @@ module bmb_accum_scan
     end
   end
 
-  // Output register and clip reports
+  // Output register and clip reports. A word read with an uncorrectable or address error
+  // leaves its clip count out of the pixel's sum.
+  assign out_trusted_clip = out_word_error_q ? '0 : out_q.clip;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
       out_q <= '0;
+      out_word_error_q <= 1'b0;
       clip_sum_q <= '0;
       clip_valid_q <= 1'b0;
       clip_q <= '0;
@@ -229,22 +245,23 @@ module bmb_accum_scan
       end
       if (advance) begin
         out_q <= out_next;
+        out_word_error_q <= word_error;
       end
 
       if (cmd_i.start && !busy_o) begin
         clip_sum_q <= '0;
       end else if (handshake) begin
-        clip_sum_q <= out_q.last ? '0 : clip_sum_q + ClipSumBits'(out_q.clip);
+        clip_sum_q <= out_q.last ? '0 : clip_sum_q + ClipSumBits'(out_trusted_clip);
       end
       clip_valid_q <= handshake && out_q.last;
       if (handshake && out_q.last) begin
         clip_q.pixel <= out_q.pixel;
-        clip_q.count <= clip_sum_q + ClipSumBits'(out_q.clip);
+        clip_q.count <= clip_sum_q + ClipSumBits'(out_trusted_clip);
       end
     end
   end
 
-  assign busy_o = active_q || out_valid_q;
+  assign busy_o = active_q || launch_wait_q || out_valid_q;
   assign active_o = active_q;
   assign scan_valid_o = out_valid_q;
   assign scan_o = out_q;
@@ -260,6 +277,8 @@ module bmb_accum_scan
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(cmd_i.start && busy_o));
   assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_i & ~req_o) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(active_q) |-> $past(launch_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(active_q && launch_wait_q));
   assert property (@(posedge clk_i) disable iff (!rst_ni) scan_valid_o && !scan_ready_i
                    && !cmd_i.stop |=> scan_valid_o && $stable(
       scan_o

@@ -11,10 +11,10 @@ class accum_sb;
 
   // Missing keys are zero words
   word_t words[int];
-  // Words whose content is lost to an uncorrectable error
-  bit unknown[int];
   // Words holding an uncorrectable error that only the scan will read
   bit scan_bad[int];
+  // What the scan must deliver for some of those words, counters and clip as read
+  word_t scan_read[int];
   bit error_bit[2][PixelsMax];
 
   function new(int unsigned counter_bits);
@@ -51,8 +51,8 @@ class accum_sb;
 
   function void zero(bit half, int pixel, int word);
     words.delete(key(half, pixel, word));
-    unknown.delete(key(half, pixel, word));
     scan_bad.delete(key(half, pixel, word));
+    scan_read.delete(key(half, pixel, word));
   endfunction
 
   function void clear_half(bit half, int pixels, int words_per_pixel);
@@ -62,10 +62,6 @@ class accum_sb;
       end
       error_bit[half][pixel] = 0;
     end
-  endfunction
-
-  function bit is_unknown(bit half, int pixel, int word);
-    return unknown.exists(key(half, pixel, word));
   endfunction
 
   function bit is_scan_bad(bit half, int pixel, int word);

@@ -20,6 +20,8 @@ module tb_accum
   localparam int CounterBits = int'(Cfg.CounterBits);
   localparam int RowsPerHalf = 1 << (RowBits - 1);
   localparam int SlotPeriod = 16;
+  // Cycles from taking a maintenance request to its response, under any traffic
+  localparam int MaintBound = 24;
   // Requests a lane of the ingress holds in front of the accumulator (skid buffer and FIFO)
   localparam int LaneDepth = 10;
   localparam int WaitLimit = 200_000;
@@ -376,20 +378,17 @@ module tb_accum
   int     scan_words = 0;
   bit     scan_bad_run = 0;
   longint scan_clip_sum = 0;
-  bit     scan_clip_known = 1;
   bit     scan_backpressure = 0;
   bit     scan_stop_sent = 0;
   bit     scan_stopped = 0;
   int     clip_pixel_q          [$];
   longint clip_sum_q            [$];
-  bit     clip_known_q          [$];
 
   function automatic void check_scan_word(scan_word_t word_out);
     int pixel = scan_words / Words;
     int word = scan_words % Words;
     accum_sb::word_t expected;
     bit bad;
-    bit lost;
     if (!scan_checking) begin
       fail("scan word outside a scan");
       return;
@@ -409,7 +408,6 @@ module tb_accum
     end
     expected = sb.get(scan_half, pixel, word);
     bad = sb.is_scan_bad(scan_half, pixel, word);
-    lost = sb.is_unknown(scan_half, pixel, word);
     scan_bad_run |= bad;
     if (word_out.error != (sb.error_bit[scan_half][pixel] || scan_bad_run)) begin
       fail($sformatf(
@@ -420,7 +418,10 @@ module tb_accum
            word
            ));
     end
-    if (!bad && !lost) begin
+    if (bad && sb.scan_read.exists(accum_sb::key(scan_half, pixel, word))) begin
+      expected = sb.scan_read[accum_sb::key(scan_half, pixel, word)];
+    end
+    if (!bad || sb.scan_read.exists(accum_sb::key(scan_half, pixel, word))) begin
       for (int c = 0; c < CountersPerWord; c++) begin
         if (word_out.count[c] != 16'(expected.count[c])) begin
           fail($sformatf(
@@ -444,38 +445,32 @@ module tb_accum
              expected.clip
              ));
       end
-    end else begin
-      scan_clip_known = 0;
     end
-    scan_clip_sum += expected.clip;
+    if (!bad) scan_clip_sum += expected.clip;
     sb.zero(scan_half, pixel, word);
     scan_words++;
     if (word == Words - 1) begin
       clip_pixel_q.push_back(pixel);
       clip_sum_q.push_back(scan_clip_sum);
-      clip_known_q.push_back(scan_clip_known);
       sb.error_bit[scan_half][pixel] = 0;
       scan_bad_run = 0;
       scan_clip_sum = 0;
-      scan_clip_known = 1;
     end
   endfunction
 
   function automatic void check_clip(clip_rpt_t report);
     int pixel;
     longint sum;
-    bit known;
     if (clip_pixel_q.size() == 0) begin
       fail($sformatf("unexpected clip report for pixel %0d", report.pixel));
       return;
     end
     pixel = clip_pixel_q.pop_front();
     sum   = clip_sum_q.pop_front();
-    known = clip_known_q.pop_front();
     if (report.pixel != PixelBits'(pixel)) begin
       fail($sformatf("clip report for pixel %0d, expected %0d", report.pixel, pixel));
     end
-    if (known && report.count != ClipSumBits'(sum)) begin
+    if (report.count != ClipSumBits'(sum)) begin
       fail($sformatf("clip report of pixel %0d: got %0d, expected %0d", pixel, report.count, sum));
     end
   endfunction
@@ -651,7 +646,6 @@ module tb_accum
     scan_words = 0;
     scan_bad_run = 0;
     scan_clip_sum = 0;
-    scan_clip_known = 1;
     scan_stopped = 0;
     scan_stop_sent = 0;
     scan_checking = 1;
@@ -684,12 +678,13 @@ module tb_accum
     if (clip_pixel_q.size() != 0) fail($sformatf("%0d clip reports missing", clip_pixel_q.size()));
     clip_pixel_q.delete();
     clip_sum_q.delete();
-    clip_known_q.delete();
     // Whatever a stopped scan did not deliver it still cleared
     if (stop_after >= 0) sb.clear_half(half, Pixels, Words);
     scan_checking = 0;
     scan_stopped  = 0;
   endtask
+
+  int max_maint_latency = 0;
 
   task automatic maint_access(bit write, bit raw, int bank, int row, logic [MaintDataBits-1:0] data,
                               logic [MaintSlicesMax-1:0][7:0] check, output maint_rsp_t rsp);
@@ -716,6 +711,10 @@ module tb_accum
       end
     end while (!maint_rsp_valid);
     rsp = maint_rsp;
+    if (waited > max_maint_latency) max_maint_latency = waited;
+    if (waited > MaintBound) begin
+      fail($sformatf("maintenance response after %0d cycles, bound %0d", waited, MaintBound));
+    end
   endtask
 
   task automatic maint_write_word(int bank, int row, logic [MaintDataBits-1:0] data);
@@ -1149,13 +1148,14 @@ module tb_accum
     start = stat;
     ecc_log.delete();
 
-    // Met by an increment: the pixel is flagged for the whole scan
+    // Met by an increment: the word starts again from zero and the pixel is flagged for the
+    // whole scan
     fault(FaultFlip, tb_bank(rmw_pixel, rmw_word), 0, tb_row(0, rmw_pixel, rmw_word), 0, 0);
     fault(FaultFlip, tb_bank(rmw_pixel, rmw_word), 0, tb_row(0, rmw_pixel, rmw_word), 1, 0);
+    sb.zero(0, rmw_pixel, rmw_word);
     list_q.push_back(make_req(0, rmw_pixel, rmw_word, 3));
     run_stream(StreamList, 1 << 30);
     drain_halves(2'b11);
-    sb.unknown[accum_sb::key(0, rmw_pixel, rmw_word)] = 1;
     sb.error_bit[0][rmw_pixel] = 1;
     found = logged(EccDouble, tb_bank(rmw_pixel, rmw_word), tb_row(0, rmw_pixel, rmw_word), 0);
     if (!found) fail("double-bit error met by an increment was not logged");
@@ -1396,6 +1396,273 @@ module tb_accum
     report("injection", first_error, "data flip corrected, folded-address flip reported");
   endtask
 
+
+  // Maintenance under a full two-lane stream, first into other words of the same bank, then
+  // into the very word that maintenance reads
+  task automatic check_read_below(maint_rsp_t rsp, bit half, int pixel, int word,
+                                  ref accum_sb::word_t previous);
+    accum_sb::word_t model = sb.get(half, pixel, word);
+    accum_sb::word_t seen;
+    for (int c = 0; c < CountersPerWord; c++) begin
+      seen.count[c] = int'(rsp.data[c*CounterBits+:CounterBits]);
+    end
+    seen.clip = int'(rsp.data[CountersPerWord*CounterBits+:ClipBits]);
+    if (rsp.corrected != '0 || rsp.uncorrectable != '0 || rsp.address != '0)
+      fail("maintenance read of a streamed word with ECC flags");
+    for (int c = 0; c < CountersPerWord; c++) begin
+      if (seen.count[c] > model.count[c] || seen.count[c] < previous.count[c]) begin
+        fail($sformatf("maintenance read counter %0d: %0d, outside %0d to %0d", c,
+                       seen.count[c], previous.count[c], model.count[c]));
+      end
+    end
+    if (seen.clip > model.clip || seen.clip < previous.clip) begin
+      fail($sformatf("maintenance read clip %0d, outside %0d to %0d", seen.clip, previous.clip,
+                     model.clip));
+    end
+    previous = seen;
+  endtask
+
+  task automatic maint_side_traffic(int bank, int accesses, ref int writes, ref int reads);
+    maint_rsp_t rsp;
+    accum_sb::word_t value;
+    bit half;
+    int pixel;
+    int word;
+    int row;
+    for (int access = 0; access < accesses; access++) begin
+      row = RowsPerHalf + int'($urandom % RowsPerHalf);
+      tb_word_at(bank, row, half, pixel, word);
+      foreach (value.count[c]) value.count[c] = $urandom % (1 << CounterBits);
+      value.clip = $urandom % (1 << ClipBits);
+      maint_write_word(bank, row, pack_word(value));
+      sb.set(half, pixel, word, value);
+      writes++;
+      maint_access(0, 0, bank, row, '0, '0, rsp);
+      reads++;
+      if (rsp.data != pack_word(value)) begin
+        fail($sformatf("maintenance read of bank %0d row %0d under traffic", bank, row));
+      end
+    end
+  endtask
+
+  task automatic test_maint_under_traffic();
+    int first_error = errors;
+    int scan_cycles;
+    int bank = 0;
+    int writes = 0;
+    int reads = 0;
+    int bank_latency;
+    bit bank_low;
+    longint bank_drops;
+    maint_rsp_t rsp;
+    accum_sb::word_t previous;
+    int pixel = Pixels / 2 + 1;
+    int word = 2 * 8 + 5;
+    int hot_bank_index = tb_bank(pixel, word);
+    int hot_row_index = tb_row(0, pixel, word);
+
+    // Bank 0 words of every pixel in half 0, two per cycle, with reads and writes of half 1
+    // rows of the same bank
+    reset_stats();
+    max_maint_latency = 0;
+    bank_pixels.delete();
+    bank_words.delete();
+    for (int p = 0; p < Pixels; p++) begin
+      for (int group = 0; group < Words / 8; group++) begin
+        bank_pixels.push_back(p);
+        bank_words.push_back(group * 8 + (bank ^ tb_bank(p, group * 8)));
+      end
+    end
+    stream_half   = 0;
+    stream_step   = 0;
+    stream_pairs  = 1 << 30;
+    stream_mode   = StreamBank;
+    drops_allowed = 1;
+    wait_cycles(200);
+    maint_side_traffic(bank, 60, writes, reads);
+    stream_pairs = 0;
+    wait_stream_done();
+    drops_allowed = 0;
+    bank_latency = max_maint_latency;
+    bank_low = ready_low;
+    bank_drops = drops;
+    if (!bank_low) fail("the one-bank stream never filled its queue");
+
+    // Both lanes on one word, read by maintenance all the time
+    reset_stats();
+    max_maint_latency = 0;
+    foreach (previous.count[c]) previous.count[c] = 0;
+    previous.clip = 0;
+    stream_pixel   = pixel;
+    stream_word    = word;
+    stream_counter = 1;
+    stream_half    = 0;
+    stream_step    = 0;
+    stream_pairs   = 1 << 30;
+    stream_mode    = StreamOneBin;
+    wait_cycles(50);
+    for (int access = 0; access < 150; access++) begin
+      maint_access(0, 0, hot_bank_index, hot_row_index, '0, '0, rsp);
+      reads++;
+      check_read_below(rsp, 0, pixel, word, previous);
+      if (access % 10 == 0) maint_side_traffic(hot_bank_index, 1, writes, reads);
+    end
+    stream_pairs = 0;
+    wait_stream_done();
+    check_drops("maintenance under a one-word stream");
+    drain_halves(2'b11);
+    maint_access(0, 0, hot_bank_index, hot_row_index, '0, '0, rsp);
+    reads++;
+    if (rsp.data != pack_word(sb.get(0, pixel, word))) fail("hot word read after the drain");
+    if (sb.get(0, pixel, word).clip == 0) fail("the one-word stream did not saturate its counter");
+    run_scan(0, 0, -1, scan_cycles);
+    run_scan(1, 0, -1, scan_cycles);
+    report("maintenance under traffic", first_error, $sformatf(
+           "%0d writes, %0d reads, longest response %0d (one bank, %0d drops), %0d (one word), bound %0d",
+           writes,
+           reads,
+           bank_latency,
+           bank_drops,
+           max_maint_latency,
+           MaintBound
+           ));
+  endtask
+
+  // A word that holds a large clip count and an uncorrectable or address error contributes
+  // nothing to its pixel's clip report
+  task automatic inject_write(int bank, int row, logic [MacroWidth-1:0] flip,
+                              logic [RowMaxBits+BankBits-1:0] fold_flip,
+                              logic [MaintDataBits-1:0] data);
+    int pulses = 0;
+    inject <= '{arm: 1'b1, bank: BankBits'(bank), row: RowMaxBits'(row), slice: 2'd0,
+                flip: flip, fold_flip: fold_flip};
+    @(posedge clk);
+    fork
+      maint_write_word(bank, row, data);
+      for (int wait_index = 0; wait_index < 60; wait_index++) begin
+        @(posedge clk);
+        if (inject_done) begin
+          pulses++;
+          inject <= '0;
+        end
+      end
+    join
+    inject <= '0;
+    if (pulses != 1) fail($sformatf("injection into bank %0d row %0d pulsed %0d times", bank, row,
+                                    pulses));
+  endtask
+
+  task automatic preset_word(bit half, int pixel, int word, int clip, int kind);
+    accum_sb::word_t value;
+    int bank = tb_bank(pixel, word);
+    int row = tb_row(half, pixel, word);
+    foreach (value.count[c]) value.count[c] = $urandom % (1 << CounterBits);
+    value.clip = clip;
+    case (kind)
+      1: inject_write(bank, row, MacroWidth'(3), '0, pack_word(value));
+      2: inject_write(bank, row, '0, (RowMaxBits + BankBits)'(1) << 3, pack_word(value));
+      default: maint_write_word(bank, row, pack_word(value));
+    endcase
+    sb.set(half, pixel, word, value);
+    if (kind != 0) begin
+      if (kind == 1) value.count[0] ^= 3;
+      sb.scan_read[accum_sb::key(half, pixel, word)] = value;
+    end
+  endtask
+
+  task automatic test_trusted_clip();
+    int first_error = errors;
+    int scan_cycles;
+    int max_count = (1 << CounterBits) - 1;
+    int rmw_pixel = 5;
+    int scan_pixel = 7;
+    accum_stat_t start;
+    bit found;
+    start = stat;
+    ecc_log.delete();
+
+    // Pixel 5: one clean word, a double-bit and an address error met by increments
+    preset_word(1, rmw_pixel, 3, 1_000_000, 0);
+    preset_word(1, rmw_pixel, 12, 2_000_000, 1);
+    preset_word(1, rmw_pixel, 21, 3_000_000, 2);
+    sb.zero(1, rmw_pixel, 12);
+    sb.zero(1, rmw_pixel, 21);
+    for (int event_index = 0; event_index < max_count + 37; event_index++) begin
+      list_q.push_back(make_req(1, rmw_pixel, 12, 0));
+    end
+    for (int event_index = 0; event_index < 5; event_index++) begin
+      list_q.push_back(make_req(1, rmw_pixel, 21, 2));
+    end
+    run_stream(StreamList, 1 << 30);
+    drain_halves(2'b11);
+    sb.error_bit[1][rmw_pixel] = 1;
+    found = logged(EccDouble, tb_bank(rmw_pixel, 12), tb_row(1, rmw_pixel, 12), 0);
+    if (!found) fail("double-bit error met by an increment was not logged");
+    found = logged(EccAddress, tb_bank(rmw_pixel, 21), tb_row(1, rmw_pixel, 21), 0);
+    if (!found) fail("address error met by an increment was not logged");
+    if (sb.get(1, rmw_pixel, 12).clip != 37) fail("model of the restarted word");
+
+    // Pixel 7: one clean word, a double-bit and an address error met only by the scan
+    preset_word(1, scan_pixel, 30, 1_500_000, 1);
+    preset_word(1, scan_pixel, 40, 2_500_000, 2);
+    preset_word(1, scan_pixel, 50, 700_000, 0);
+    sb.scan_bad[accum_sb::key(1, scan_pixel, 30)] = 1;
+    sb.scan_bad[accum_sb::key(1, scan_pixel, 40)] = 1;
+    ecc_log.delete();
+    run_scan(1, 0, -1, scan_cycles);
+    found = logged(EccDouble, tb_bank(scan_pixel, 30), tb_row(1, scan_pixel, 30), 0);
+    if (!found) fail("double-bit error met by the scan was not logged");
+    found = logged(EccAddress, tb_bank(scan_pixel, 40), tb_row(1, scan_pixel, 40), 0);
+    if (!found) fail("address error met by the scan was not logged");
+    if (stat.uncorrectable - start.uncorrectable != 4) begin
+      fail($sformatf("%0d uncorrectable words counted, expected 4",
+                     stat.uncorrectable - start.uncorrectable));
+    end
+    report("trusted clip counts", first_error, $sformatf(
+           "clip reports %0d and %0d against presets of 6,000,000 and 4,700,000",
+           1_000_000 + 37, 700_000));
+  endtask
+
+  // A scan started in every phase of the slot schedule, under the one-bank stream
+  task automatic test_scan_start_phases();
+    int first_error = errors;
+    int scan_cycles;
+    int worst = 0;
+    reset_stats();
+    bank_pixels.delete();
+    bank_words.delete();
+    for (int p = 0; p < Pixels; p++) begin
+      for (int group = 0; group < Words / 8; group++) begin
+        bank_pixels.push_back(p);
+        bank_words.push_back(group * 8 + (0 ^ tb_bank(p, group * 8)));
+      end
+    end
+    stream_half   = 0;
+    stream_step   = 0;
+    stream_pairs  = 1 << 30;
+    stream_mode   = StreamBank;
+    drops_allowed = 1;
+    for (int offset = 0; offset < SlotPeriod; offset++) begin
+      wait_cycles(40);
+      while (dut.slot_phase_q != '0) @(posedge clk);
+      wait_cycles(offset);
+      max_scan_wait = 0;
+      run_scan(1, 0, 4 * Words, scan_cycles);
+      if (max_scan_wait > worst) worst = max_scan_wait;
+      if (max_scan_wait >= SlotPeriod) begin
+        fail($sformatf("scan started at offset %0d waited %0d cycles for a slot", offset,
+                       max_scan_wait));
+      end
+    end
+    stream_pairs = 0;
+    wait_stream_done();
+    drops_allowed = 0;
+    drain_halves(2'b11);
+    run_scan(0, 0, -1, scan_cycles);
+    report("scan start phases", first_error, $sformatf(
+           "16 start phases under the one-bank stream, max slot wait %0d", worst));
+  endtask
+
   initial begin
     int seed = 1;
     int clear_cycles;
@@ -1439,6 +1706,9 @@ module tb_accum
       test_stuck_address();
       test_maintenance();
       test_injection();
+      test_maint_under_traffic();
+      test_trusted_clip();
+      test_scan_start_phases();
     end
     finish_run();
   end
