@@ -221,7 +221,8 @@ stage stays direct, because the row that the read stage takes is only known late
 cycle, and it feeds nothing but the pop and a 5-bit pending increment.
 
 The hold stage writes its word back only when another word arrives from the correct stage,
-when ``drain_i`` is set for the word's half, or when a maintenance access targets that row.
+when ``drain_i`` is set for the word's half, or when a waiting maintenance access targets
+that row.
 A stream in which every event hits one bin therefore costs one read in total. The unit test
 measures exactly one SRAM read for 6,000 events of one bin (``make test-accum``).
 
@@ -238,24 +239,30 @@ Port priority
 Each bank's single port serves one access per cycle, in this order:
 
 1. write-back of the hold stage when a new word pushes it out
-2. the guaranteed scan slot (see below)
-3. write-back for a drain or for maintenance
-4. a read for the head of the queue
-5. a clear write
-6. a scan read or scan write
-7. a maintenance access
+2. the scan slot (phase 0)
+3. the maintenance slot (phase 8)
+4. write-back for a drain or for maintenance
+5. a read for the head of the queue
+6. a clear write
+7. a scan read or scan write
+8. a maintenance access
 
-The scan is guaranteed one slot in every 16 cycles of each bank. A free-running 4-bit phase
-counter is common to all banks, and in phase 0 a pending scan access wins the port. A read
-issued three cycles earlier would push a word out of the hold stage exactly in phase 0, so
-while a scan is running no queue read is issued in phase 13. The cost is at most two port
-cycles in 16 while a scan is running. Under a stream that keeps one bank's port busy all the
-time, the unit test sees no scan access wait more than 15 cycles.
+A free-running 4-bit phase counter is common to all banks. In phase 0 a pending scan access
+wins the port, and in phase 8 a pending maintenance access does. Outside its slot each of
+them takes the port only when nothing above it wants it.
 
-A maintenance access takes the port only when no write-back, read, clear or scan access
-wants it, and never while its row is in the bank's pipeline. If the row is in the hold
-stage, the maintenance request makes the hold stage write it back first. It is meant for an
-idle block. Under continuous traffic to the same word it can wait indefinitely.
+A read issued three cycles before a slot would push a word out of the hold stage exactly in
+that slot. So no queue read is issued in phase 13 while a scan is running, nor in phase 5
+while a maintenance request waits for the bank. A scan started in phase 13, 14 or 15 would
+meet a phase 0 whose read was not blocked, so we hold its start back until phase 0 has
+passed, and its banks first request in phase 1. Starting in phases 0 to 12 costs nothing,
+and the later phases cost at most three cycles. With this rule every scan access, the first
+one of a scan included, is granted within 16 cycles, and the bank asserts that. Under a
+stream that keeps one bank's port busy all the time, with scans started in each of the 16
+phases, the unit test sees no scan access wait more than 15 cycles (``make test-accum``).
+The scan costs the queue at most two port cycles in 16.
+
+The maintenance slot is described under `Maintenance port`_.
 
 ECC
 ---
@@ -267,10 +274,13 @@ uncorrectable) error over a corrected error.
 * A corrected word continues with the corrected data and is written back under a fresh code,
   either by the hold stage or as a zero word by the scan. The event is ``EccCorrected``.
 * An uncorrectable or address error read by the pipeline sets the pixel's error bit for that
-  half and raises ``EccDouble`` or ``EccAddress``. The word, with its data as read, is still
-  incremented and written back under a fresh code, so the error is reported once.
+  half and raises ``EccDouble`` or ``EccAddress``. Neither the counters nor the clip count of
+  such a word can be trusted, so the word starts again from zero. Its counters and clip count
+  are replaced by zero before the increment is added, and the result is written back under
+  a fresh code, so the error is reported once.
 * The same errors read by the scan raise the same events. They do not set the error bit, but
-  the scan flags the word and the rest of the pixel (see below).
+  the scan flags the word and the rest of the pixel, and leaves the word's clip count out of
+  the pixel's clip report (see below).
 
 ``ecc_valid_o`` and ``ecc_o`` carry at most one event per cycle, from the lowest bank when
 several banks report at once, registered one cycle after the correct stage. Events from the
@@ -292,14 +302,24 @@ word goes into a buffer of two groups, eight words each. A bank may read the nex
 when the buffer slot for that group is free, so a slow bank holds back only itself. The
 delivery side hands out the words of the oldest group in word order, one per cycle, each
 taken from the bank ``w[2:0] ^ bank_hash(p, g)``. With an idle port and a consumer that is
-always ready, a half of 8,192 words takes 8,198 cycles in the default build
-(``make test-accum``).
+always ready, a half of 8,192 words takes 8,198 cycles in the default build, plus the up to
+three cycles a start in phases 13 to 15 waits (see `Port priority`_). The unit test measures
+8,198 and 8,199 cycles (``make test-accum``).
 
 A delivered word (``scan_word_t``) carries the half, pixel and word, ``last`` on the pixel's
 last word, the four counters zero-extended to 16 bits and the clip count. Its ``error`` bit is
 the pixel's error bit OR any uncorrectable or address error on a word of this pixel read so
 far in this scan, in delivery order. After the last word of a pixel is taken, ``clip_valid_o``
 reports the sum of the pixel's clip counts (28 bits) in the next cycle.
+
+Only words read clean, or with a corrected error, add to the clip report. A word that the
+scan reads with an uncorrectable or address error is delivered with its counters and clip
+count as read and its ``error`` bit set, but its clip count is left out of the sum, because
+the ingress adds the report to the pixel's loss counter. For example, a pixel whose word 50
+reads clean with a clip count of 700,000 and whose word 30 reads with a double-bit error and
+a clip count of 1,500,000 is reported with 700,000. Together with the restart in the
+pipeline (see `ECC`_), a pixel's clip report never holds a count that an uncorrectable word
+supplied.
 
 A pulse on ``scan_cmd_i.stop`` drops the word waiting at the output and stops delivery and
 clip reports. The banks keep reading and clearing until the whole half is zero, and the error
@@ -343,6 +363,33 @@ The maintenance port takes one request at a time and answers each with one respo
 
 Only the low ``row_bits`` bits of ``row`` are used. Slices beyond the build's slice count read
 as zero in the response.
+
+Response time
+~~~~~~~~~~~~~
+
+A maintenance access has to wait while its row is in the pipeline or the hold stage,
+because the hold stage would later write an older value over a maintenance write, and a
+maintenance read would miss the increments in flight. Under a stream into that word the row
+is almost never out of the stages, so each bank clears the way for its slot in phase 8:
+
+* in phases 4 to 7 a queue head for the maintenance row is not read and waits,
+* in phase 5 no queue read is issued at all, so no eviction claims phase 8,
+* a hold stage that holds the row writes it back first, at the latest in phase 7.
+
+In phase 8 the row is then in no stage and the access wins the port. This needs the request
+to wait at the bank from phase 4 on. The worst case is a request taken in cycle 0 whose
+bank sees it first in cycle 1 in phase 5. It misses that slot and wins the next one in cycle
+20. A write is answered in the cycle after its grant and a read four cycles after it, so
+every response comes at most 24 cycles after the cycle in which the request was taken,
+under any traffic, a continuous two-lane stream into the same bank or into the same word
+included. ``bmb_accum`` asserts this bound. Each bank asserts that a request waiting through
+phases 4 to 7 wins phase 8 and that no request waits 19 cycles for the port. On an idle
+port a request is granted in the cycle its bank sees it.
+
+A waiting request costs the queue of its bank the read in phase 5 and the slot, and stalls a
+head for its row for up to five cycles. In the unit test the longest response was 18 cycles
+under a stream of two distinct words per cycle into the same bank and 21 cycles under both
+lanes on the very word that maintenance reads (``make test-accum``).
 
 Injection
 ---------
@@ -436,8 +483,8 @@ build (last row of the table).
      - One macro-model bit flip in every physical bit position of a word, met by an increment
        and met by the scan, with exact counts and every event counted
    * - double-bit
-     - Met by an increment (pixel flagged for the whole scan) and met by the scan (flagged from
-       that word on), reported once
+     - Met by an increment (the word starts again from zero, pixel flagged for the whole scan)
+       and met by the scan (flagged from that word on), reported once
    * - stuck address bits
      - Every row address bit stuck in every macro column (one bank for each pair), reported
        as an address error with bank, row and slice
@@ -446,6 +493,19 @@ build (last row of the table).
        their flags and syndromes, a read of a word in the hold stage
    * - injection
      - A data-bit flip on a write-back, a folded-address flip on a maintenance write
+   * - maintenance under traffic
+     - Writes and reads of other rows of the bank under a stream of two distinct words per
+       cycle into that bank, then reads of the very word that both lanes hit every cycle,
+       each read between the last read and the model; every response within 24 cycles,
+       every word exact in the scans that follow
+   * - trusted clip counts
+     - Words with clip counts of 1,000,000 to 3,000,000, a double-bit and an address error
+       injected through ``inject_i`` and met by increments (the words start from zero) or
+       only by the scan (counters and clip as read, clip left out); both pixels' clip reports
+       exact against the model
+   * - scan start phases
+     - A scan of half 1 started in each of the 16 phases of the slot counter under the
+       one-bank stream into half 0, no scan access waiting 16 cycles
    * - whole phases
      - 450,000 cycles of two events into half 0 while half 1 is scanned: random traffic with
        one scan, random traffic with scans back to back, the retroreflector with scans back

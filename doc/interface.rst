@@ -166,6 +166,13 @@ pixel's ``LOSS`` counter, once per frame and half, when the histogram is read ou
 every pixel, accepted events equal histogram counts plus ``LOSS``. The limit is stated
 under `Bank conflicts`_.
 
+``LOSS`` counts only trusted values. A histogram word that is found uncorrectable, or with
+an address error, while an increment is applied starts again from zero, counters and clip
+count, before the increment is added. A word that the readout finds with such an error is
+read out with its counters as read, but its clip count is not added to ``LOSS``. So a pixel's ``LOSS`` holds its drops
+and the clips of words read clean, and an uncorrectable word adds nothing to it. Such a
+pixel's record is flagged with cause ECC, and the invariant above does not hold for it.
+
 Shot markers
 ------------
 
