@@ -1623,7 +1623,9 @@ module tb_accum
            1_000_000 + 37, 700_000));
   endtask
 
-  // A scan started in every phase of the slot schedule, under the one-bank stream
+  // Scans started in every phase of the slot schedule, three rounds, each start under the
+  // one-bank stream into half 0. The stream stops soon after the start, so the rest of the
+  // stopped scan runs at full speed.
   task automatic test_scan_start_phases();
     int first_error = errors;
     int scan_cycles;
@@ -1639,28 +1641,35 @@ module tb_accum
     end
     stream_half   = 0;
     stream_step   = 0;
-    stream_pairs  = 1 << 30;
     stream_mode   = StreamBank;
     drops_allowed = 1;
-    for (int offset = 0; offset < SlotPeriod; offset++) begin
-      wait_cycles(40);
-      while (dut.slot_phase_q != '0) @(posedge clk);
-      wait_cycles(offset);
-      max_scan_wait = 0;
-      run_scan(1, 0, 4 * Words, scan_cycles);
-      if (max_scan_wait > worst) worst = max_scan_wait;
-      if (max_scan_wait >= SlotPeriod) begin
-        fail($sformatf("scan started at offset %0d waited %0d cycles for a slot", offset,
-                       max_scan_wait));
+    for (int round = 0; round < 3; round++) begin
+      for (int offset = 0; offset < SlotPeriod; offset++) begin
+        stream_pairs = 1 << 30;
+        wait_cycles(60 + round);
+        while (dut.slot_phase_q != '0) @(posedge clk);
+        wait_cycles(offset);
+        max_scan_wait = 0;
+        fork
+          run_scan(1, 0, 4 * Words, scan_cycles);
+          begin
+            wait_cycles(200);
+            stream_pairs = 0;
+          end
+        join
+        if (max_scan_wait > worst) worst = max_scan_wait;
+        if (max_scan_wait >= SlotPeriod) begin
+          fail($sformatf("scan started at offset %0d waited %0d cycles for a slot", offset,
+                         max_scan_wait));
+        end
       end
     end
-    stream_pairs = 0;
     wait_stream_done();
     drops_allowed = 0;
     drain_halves(2'b11);
     run_scan(0, 0, -1, scan_cycles);
     report("scan start phases", first_error, $sformatf(
-           "16 start phases under the one-bank stream, max slot wait %0d", worst));
+           "48 starts under the one-bank stream, 3 in each phase, max slot wait %0d", worst));
   endtask
 
   initial begin
