@@ -315,8 +315,8 @@ reports the sum of the pixel's clip counts (28 bits) in the next cycle.
 Only words read clean, or with a corrected error, add to the clip report. A word that the
 scan reads with an uncorrectable or address error is delivered with its counters and clip
 count as read and its ``error`` bit set, but its clip count is left out of the sum, because
-the ingress adds the report to the pixel's loss counter. For example, a pixel whose word 50
-reads clean with a clip count of 700,000 and whose word 30 reads with a double-bit error and
+the ingress adds the report to the pixel's loss counter. For example, a pixel whose word 26
+reads clean with a clip count of 700,000 and whose word 9 reads with a double-bit error and
 a clip count of 1,500,000 is reported with 700,000. Together with the restart in the
 pipeline (see `ECC`_), a pixel's clip report never holds a count that an uncorrectable word
 supplied.

@@ -1603,16 +1603,16 @@ module tb_accum
     if (sb.get(1, rmw_pixel, 12).clip != 37) fail("model of the restarted word");
 
     // Pixel 7: one clean word, a double-bit and an address error met only by the scan
-    preset_word(1, scan_pixel, 30, 1_500_000, 1);
-    preset_word(1, scan_pixel, 40, 2_500_000, 2);
-    preset_word(1, scan_pixel, 50, 700_000, 0);
-    sb.scan_bad[accum_sb::key(1, scan_pixel, 30)] = 1;
-    sb.scan_bad[accum_sb::key(1, scan_pixel, 40)] = 1;
+    preset_word(1, scan_pixel, 9, 1_500_000, 1);
+    preset_word(1, scan_pixel, 17, 2_500_000, 2);
+    preset_word(1, scan_pixel, 26, 700_000, 0);
+    sb.scan_bad[accum_sb::key(1, scan_pixel, 9)] = 1;
+    sb.scan_bad[accum_sb::key(1, scan_pixel, 17)] = 1;
     ecc_log.delete();
     run_scan(1, 0, -1, scan_cycles);
-    found = logged(EccDouble, tb_bank(scan_pixel, 30), tb_row(1, scan_pixel, 30), 0);
+    found = logged(EccDouble, tb_bank(scan_pixel, 9), tb_row(1, scan_pixel, 9), 0);
     if (!found) fail("double-bit error met by the scan was not logged");
-    found = logged(EccAddress, tb_bank(scan_pixel, 40), tb_row(1, scan_pixel, 40), 0);
+    found = logged(EccAddress, tb_bank(scan_pixel, 17), tb_row(1, scan_pixel, 17), 0);
     if (!found) fail("address error met by the scan was not logged");
     if (stat.uncorrectable - start.uncorrectable != 4) begin
       fail($sformatf("%0d uncorrectable words counted, expected 4",
