@@ -208,13 +208,12 @@ module bmb_accum
     logic [1:0]                                   push_valid;
     logic [1:0][        RowBits-1:0]              push_row;
     logic [1:0][CountersPerWord-1:0][IncBits-1:0] push_inc;
+    logic                                         read_block;
 
     assign push_valid[0] = take[0] && (lane_bank[0] == BankBits'(bank));
     assign push_valid[1] = take[1] && !same_word && (lane_bank[1] == BankBits'(bank));
     assign push_row = lane_row;
     assign push_inc = lane_inc;
-    logic read_block;
-
     assign maint_req[bank] = (maint_state_q == MaintIssue) && (maint_q.bank == BankBits'(bank));
     assign read_block = (scan_active && (slot_phase_q == BlockPhase))
         || (maint_req[bank] && (slot_phase_q == MaintBlockPhase));
