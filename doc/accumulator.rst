@@ -163,7 +163,8 @@ This matters for a hot word whose bank also sees other words. Each other word pu
 hot word out of the hold stage, so the hot word has to be read again while its requests keep
 arriving at almost one per cycle. Without the merge every such request took an entry of its
 own, the queue filled and ``inc_ready_o`` went low. With the merge, the hot word of the
-retroreflector case never holds more than two queue entries (``make test-accum``).
+retroreflector case holds at most two queue entries, and three while the other half is
+scanned (``make test-accum``).
 
 A word collects at most four entries in the pipeline (the one that reads it and one merged
 in each of the read, syndrome and correct stages), so its pending increment per counter is
