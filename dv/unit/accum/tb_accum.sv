@@ -1501,7 +1501,7 @@ module tb_accum
     stream_pairs   = 1 << 30;
     stream_mode    = StreamOneBin;
     wait_cycles(50);
-    for (int access = 0; access < 150; access++) begin
+    for (int access = 0; access < 150 || sb.get(0, pixel, word).clip < 100; access++) begin
       maint_access(0, 0, hot_bank_index, hot_row_index, '0, '0, rsp);
       reads++;
       check_read_below(rsp, 0, pixel, word, previous);
