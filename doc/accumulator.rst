@@ -388,9 +388,10 @@ phases 4 to 7 wins phase 8 and that no request waits 19 cycles for the port. On 
 port a request is granted in the cycle its bank sees it.
 
 A waiting request costs the queue of its bank the read in phase 5 and the slot, and stalls a
-head for its row for up to five cycles. In the unit test the longest response was 18 cycles
-under a stream of two distinct words per cycle into the same bank and 21 cycles under both
-lanes on the very word that maintenance reads (``make test-accum``).
+head for its row for up to five cycles. In the unit test of the default build the longest
+response was 18 cycles under a stream of two distinct words per cycle into the same bank
+and 21 cycles under both lanes on the very word that maintenance reads, and 15 and 16
+cycles in the small and wide builds (``make test-accum``).
 
 Injection
 ---------
