@@ -298,40 +298,173 @@ Histogram bank
 --------------
 
 One accumulator bank (``bmb_accum_bank`` with its queue, the read-modify-write stages,
-forwarding, in-flight merge, write-back hold and the scan slot) has no passing proof yet,
-so ``dv/formal`` holds no proof of it and ``make formal`` does not run one. We tried a
-harness at 2 pixels of 8 words (4 rows), 6-bit counters and a 4-entry queue, with a held,
-freely chosen row, a shadow of the increments pushed to it and an invariant that ties the
-stored word and the increments waiting in the push stage, the queue and the read,
-syndrome and correct stages to the shadow. k-induction at depths 4 and 8 gave
-counterexamples from unreachable states, the base case then stalled at step 3 for over ten
-minutes, and PDR ran for 15 minutes without a verdict. The saturating add of merged groups
-of increments against the model is the likely hard part, and a lemma for it on its own is
-the next step.
+forwarding, in-flight merge, write-back hold, the scan slot and the maintenance slot) is
+proved in ``dv/formal/bank``. The harness ``bmb_bank_formal`` drives the bank as
+``bmb_accum`` does and follows one row, chosen freely by the solver in the first cycle and
+held from then on. The word model it compares against (saturating counters, their overflow
+into a saturating clip count) is in ``bmb_bank_model_pkg``. ``make formal
+FORMAL_NAMES="bank bank_lemma"`` runs it.
 
-What does run is the same set of properties as concurrent SVA at the end of
-``bmb_accum_bank``, checked in every simulation of the accumulator:
+The bank is built with 2 pixels, 32 coarse bins, 16 fine bins and 6-bit counters, so it has
+four rows of 46-bit words, each stored as two slices of 23 data bits and 7 check bits. The
+queue has 4 entries. The clip count keeps its 22 bits, and the 4-bit phase counter, the slot
+phases and the read blocks are those of ``bmb_accum``. The SRAM model is a flop array, and
+the script maps it to flops (``memory_map``), because the solver handles the array far
+worse.
+
+Properties
+~~~~~~~~~~
+
+The invariants fall into three groups. Each task asserts one group and assumes the groups
+proved before it. That is sound because those groups hold in every reachable state of the
+same harness.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 75
+   :widths: 18 82
 
-   * - Property
-     - Statement
-   * - Nothing lost or counted twice
-     - Each bank picks one row at random per run. From the row's first clear or scan write
-       on, a shadow word follows every increment pushed to it through a saturating model of
-       the counters and the clip count. A scan read of the row returns the shadow, and its
-       counters plus clip count equal the increments pushed since the row was zeroed,
-       unless the clip count is saturated. A maintenance write, an injection or an ECC error
-       met by an increment makes the row unknown until it is zeroed again.
-   * - Scan slot
-     - A scan request in a slot is granted, and a request is granted within 16 cycles,
-       where the slot was guarded (``read_block_i`` high three cycles before it).
+   * - Group
+     - What is asserted
+   * - control
+     - A scan request in phase 0 is granted, and no scan request waits 15 cycles. A
+       maintenance request that has waited since phase 4 is granted in phase 8, and no
+       maintenance request waits 19 cycles. For the tracked row, the increments held in the
+       push stage, the queue entries and the read, syndrome and correct stages always add up,
+       counter by counter, to the increments pushed minus those already added into the word,
+       so none is lost or counted twice on the way. A word is in at most one stage, and the
+       invariants of the queue (count, pointers, head register, registered compares, one
+       open entry per row) and of the read blocks hold.
+   * - ecc
+     - The tracked row's stored code is valid. While the row is read by the pipeline, the
+       read, syndrome and correct stages carry exactly the stored word with a zero syndrome
+       and no error flag. A scan read of the row returns the word stored at its grant,
+       without error.
+   * - shadow
+     - The stored or held word plus the increments on their way equals the shadow, a copy
+       of the row that takes every push through the word model. A scan read of the row
+       returns the shadow of its grant, and its counters plus clip count equal the increments
+       pushed since the row was zeroed, unless the clip count is saturated.
 
-The guard in the slot property is there because a queue read issued just before the scan
-starts is not blocked (the scan raises its first request in the cycle it becomes active),
-and the hold stage it evicts takes the next slot. By reading the code, the first request
-of such a scan can then wait about 18 cycles, over the 16 that :doc:`accumulator` states.
-No test has shown it, and ``make test-accum`` saw no wait over 15 cycles. It is listed
-among the known issues of the README.
+Only the control and ecc groups are proved. The shadow group is kept in
+``dv/formal/_bank_shadow``, which ``make formal`` leaves out (``run_formal.py`` skips
+folders whose names start with ``_``). k-induction of it at depth 3 stayed at step 2 of
+both the base case and the induction step until it was stopped after 300 s with bitwuzla
+(yices did no better in the minute it ran), and bounded model checking from reset reached
+step 5 in 40 s and went no further in the next minute, far from the 41 steps that the push
+stage, the queue, the pipeline and two slot periods need. Its two word comparisons alone
+(counters, clip count) pass bounded model checking to depth 3 in 5 s and 6 s, but together
+they did not close by induction in four minutes. So "a scan read sees every earlier increment" and "counters plus clip count
+equal the increments pushed" are still checked only by the concurrent assertions of the
+bank in simulation, on the row that each bank picks per run.
+
+Lemmas
+~~~~~~
+
+Comparing two applications of the word model with one application of their sum is hard for
+the solver as a whole and easy in parts. ``dv/formal/bank_lemma`` proves the parts on their
+own, and the bank harness assumes them for the operands of each step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Task
+     - Lemma
+   * - add
+     - The bank's saturating add (``added``) equals the word model of its word and
+       increments in every reachable state, with every input of the bank free.
+   * - model
+     - For any word and any two increments of at most 63 per counter, the counters of two
+       model adds equal those of one add of the sum, and the two overflows add up to the
+       overflow of the sum. For any clip count and two overflows whose sum fits 10 bits,
+       two saturating adds equal one.
+
+Assumptions
+~~~~~~~~~~~
+
+Every input is free in every cycle unless a rule below binds it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Source
+     - Rule
+   * - Reset
+     - ``rst_ni`` is low in the first cycle only.
+   * - Lanes
+     - At most 2 per counter in a request, as the lane merge makes them. Two requests of a
+       cycle name different rows. No more requests than ``queue_count_o`` leaves room for,
+       and none into a half that the sequencer has closed.
+   * - Scan and clear
+     - Only on a half that is closed and was reported idle (``busy_o`` low). A scan becomes
+       active only in phases 1 to 13, as ``bmb_accum_scan`` launches it. Scan and
+       maintenance requests hold their fields until granted.
+   * - Memory
+     - The tracked row starts with any data under a valid code, and every other row with
+       any contents. There is no injection and no raw maintenance write, so the tracked
+       row's code stays valid (raw writes and injection are covered by the unit tests).
+
+Results
+~~~~~~~
+
+Run times are wall times of ``make formal NPROC=2``, with the other proofs, a lint run and
+an accumulator test build beside it. SymbiYosys runs the two tasks of each folder side by
+side, so ``bank`` took 323 s and ``bank_lemma`` 97 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 22 46
+
+   * - Task
+     - Mode, depth
+     - Result
+     - Run time
+   * - ``bank`` control
+     - induction, 3
+     - PASS
+     - 322 s
+   * - ``bank`` ecc
+     - induction, 3
+     - PASS
+     - 25 s
+   * - ``bank_lemma`` add and model
+     - induction, 1
+     - PASS
+     - 6 s and 96 s
+   * - ``_bank_shadow``
+     - induction, 3
+     - not decided, not in ``make formal``
+     - stopped after 300 s
+
+The scan and maintenance slot properties are also concurrent assertions at the end of
+``bmb_accum_bank``, and so are the shadow properties on a row picked per run. The queue
+bookkeeping of the control group, the ECC path of the ecc group and the add lemma are
+stated only in the harnesses.
+
+Deliberate faults
+~~~~~~~~~~~~~~~~~
+
+To show that the proof can fail, these deliberate test bugs were applied by hand to a copy
+of the RTL outside the repository and checked with the task named. Each failed, but only in
+the induction step (at depth 3), so the counterexample is a trace from a state the solver
+chose, not from reset. Bounded model checking from reset was too slow to reach the slots
+in the time we had. The faults are not part of the product or of ``make formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Fault
+     - Result
+   * - Queue reads ignore ``read_block_i``, so an eviction can take the scan or
+       maintenance slot
+     - control fails in 10 s
+   * - The maintenance row is read during the guard (``maint_row_block`` tied low)
+     - control fails in 13 s, among others on the grant in phase 8
+   * - A staged request may merge into the queue head (the head is no longer left out of
+       ``mergeable``), so its increments are lost when the head leaves
+     - control fails in 12 s
+   * - The syndrome folds the wrong row in (``read_row_i`` taken from the port's row of
+       this cycle)
+     - ecc fails in 14 s

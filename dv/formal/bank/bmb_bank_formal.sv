@@ -1,8 +1,8 @@
 // Formal harness of one histogram bank at a small size, with one tracked row
 
-// The invariants come in three groups, proved in turn by the tasks of bank.sby. A task
-// asserts its own group and assumes the groups proved before it, which holds because those
-// were proved for every reachable state of the same harness.
+// The invariants come in three groups, checked in turn by the tasks of bank.sby and by
+// _bank_shadow. A task asserts its own group and assumes the groups before it, which is
+// sound because those are proved for every reachable state of the same harness.
 `ifdef TASK_CONTROL
 `define CONTROL_CHECK(expr) assert (expr)
 `define ECC_CHECK(expr)
@@ -16,6 +16,7 @@
 `define ECC_CHECK(expr) assume (expr)
 `define SHADOW_CHECK(expr) assert (expr)
 `endif
+
 module bmb_bank_formal
   import bmb_pkg::*;
   import bmb_bank_model_pkg::*;
@@ -49,9 +50,9 @@ module bmb_bank_formal
     // Row followed by the shadow
     input logic [RowBits-1:0] track_row_i
 );
+
   localparam int unsigned Bank = 5;
   localparam int unsigned QueueDepth = 4;
-  localparam int unsigned IncBits = 2;
   localparam int unsigned Slices = hist_slices(Cfg);
   localparam int unsigned SliceData = hist_slice_data_bits(Cfg);
   localparam int unsigned SliceCheck = hist_slice_check_bits(Cfg);
