@@ -10,9 +10,9 @@ harness instantiates the RTL module at small parameters and states the propertie
 immediate assertions. Yosys reads the sources with ``read_slang -D SYNTHESIS``, so the
 modules' own concurrent assertions stay out of the proof. The same properties are also
 written as concurrent SVA at the end of each module, with the shadow and the counters they
-need, and Verilator checks them in every simulation. A full ``make formal`` on eight cores
-passed all six proofs in 188 s of wall time, the ring writer's the longest, while other jobs
-ran beside it at the lowest priority.
+need, and Verilator checks them in every simulation. A full ``make formal NPROC=2`` passed
+all eight proofs in 554 s of wall time, two at a time, the ring writer's (373 s) and the
+histogram bank's (323 s) the longest, with a lint run and an accumulator test beside it.
 
 Queues
 ------
@@ -437,10 +437,11 @@ side, so ``bank`` took 323 s and ``bank_lemma`` 97 s.
      - not decided, not in ``make formal``
      - stopped after 300 s
 
-The scan and maintenance slot properties are also concurrent assertions at the end of
-``bmb_accum_bank``, and so are the shadow properties on a row picked per run. The queue
-bookkeeping of the control group, the ECC path of the ecc group and the add lemma are
-stated only in the harnesses.
+The scan and maintenance slot properties, the queue bookkeeping of the tracked row and the
+shadow properties are also concurrent assertions at the end of ``bmb_accum_bank``, on a row
+that each bank picks per run, so ``make test-accum`` and every top-level test check them.
+The ECC path of the ecc group and the add lemma are stated only in the harnesses, because
+simulation injects errors and its word model differs in form.
 
 Deliberate faults
 ~~~~~~~~~~~~~~~~~

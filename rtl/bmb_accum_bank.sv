@@ -688,6 +688,52 @@ module bmb_accum_bank
                    && scan_ret_data_o[ClipLsb+:ClipBits] != ClipMax[ClipBits-1:0] |->
                    word_total(scan_ret_data_o) == track_expect_pushed_q[2]);
 
+  // Increments of the tracked row on their way (push stage, queue, read, syndrome and correct
+  // stages) are exactly those pushed and not yet added into the word
+  logic [CountersPerWord-1:0][7:0] track_waiting;
+  logic [CountersPerWord-1:0][7:0] track_applied;
+  logic [CountersPerWord-1:0][7:0] track_pending_q;
+
+  always_comb begin
+    for (int c = 0; c < CountersPerWord; c++) begin
+      track_waiting[c] = '0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (u_queue.stage_valid_q[lane] && (u_queue.stage_q[lane].row == track_row)) begin
+          track_waiting[c] += 8'(u_queue.stage_q[lane].inc[c]);
+        end
+      end
+      for (int entry = 0; entry < QueueDepth; entry++) begin
+        if (u_queue.entry_valid_q[entry] && (u_queue.queue_q[entry].row == track_row)) begin
+          track_waiting[c] += 8'(u_queue.queue_q[entry].inc[c]);
+        end
+      end
+      if (read1_valid_q && (read1_kind_q == KindRmw) && (read1_row_q == track_row)) begin
+        track_waiting[c] += 8'(read1_delta_q[c]);
+      end
+      if (syn_valid_q && (syn_kind_q == KindRmw) && (syn_row_q == track_row)) begin
+        track_waiting[c] += 8'(syn_delta_q[c]);
+      end
+      if (fix_rmw && (fix_row_q == track_row)) begin
+        track_waiting[c] += 8'(fix_delta_q[c]);
+      end
+      track_applied[c] = ((fix_rmw && (fix_row_q == track_row))
+          || (absorb && (hold_row_q == track_row))) ? 8'(add_delta_in[c]) : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_pending_q <= '0;
+    end else begin
+      for (int c = 0; c < CountersPerWord; c++) begin
+        track_pending_q[c] <= track_pending_q[c] - track_applied[c]
+            + 8'(track_push ? track_inc[c] : '0);
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) track_waiting == track_pending_q);
+
   // Scan slot. The port schedule blocks reads three cycles before every slot in which the
   // scan may ask, so no eviction meets the slot and every scan access is granted within 16
   // cycles.
