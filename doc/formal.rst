@@ -310,7 +310,8 @@ four rows of 46-bit words, each stored as two slices of 23 data bits and 7 check
 queue has 4 entries. The clip count keeps its 22 bits, and the 4-bit phase counter, the slot
 phases and the read blocks are those of ``bmb_accum``. The SRAM model is a flop array, and
 the script maps it to flops (``memory_map``), because the solver handles the array far
-worse.
+worse. The bank's tasks run on bitwuzla, because yices did not decide the ecc group in five
+minutes (it has to see that two copies of the code's XOR trees agree).
 
 Properties
 ~~~~~~~~~~
@@ -437,11 +438,11 @@ side, so ``bank`` took 323 s and ``bank_lemma`` 97 s.
      - not decided, not in ``make formal``
      - stopped after 300 s
 
-The scan and maintenance slot properties, the queue bookkeeping of the tracked row and the
-shadow properties are also concurrent assertions at the end of ``bmb_accum_bank``, on a row
-that each bank picks per run, so ``make test-accum`` and every top-level test check them.
-The ECC path of the ecc group and the add lemma are stated only in the harnesses, because
-simulation injects errors and its word model differs in form.
+The scan and maintenance slot properties, the queue bookkeeping of the tracked row, the add
+lemma and the shadow properties are also concurrent assertions at the end of
+``bmb_accum_bank``, the row ones on a row that each bank picks per run, so ``make
+test-accum`` and every top-level test check them. The ECC path of the ecc group is stated
+only in the harness, because simulation injects errors into the rows it reads.
 
 Deliberate faults
 ~~~~~~~~~~~~~~~~~

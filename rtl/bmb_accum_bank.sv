@@ -604,6 +604,28 @@ module bmb_accum_bank
     return result;
   endfunction
 
+  function automatic logic [DataBits-1:0] model_add_delta(logic [DataBits-1:0] word,
+                                                         delta_t delta);
+    logic [DataBits-1:0] result;
+    longint clip;
+    longint sum;
+    result = word;
+    clip = longint'(word[ClipLsb+:ClipBits]);
+    for (int c = 0; c < CountersPerWord; c++) begin
+      sum = longint'(word[c*CounterBits+:CounterBits]) + longint'(delta[c]);
+      if (sum > longint'(CounterMax)) begin
+        clip += sum - longint'(CounterMax);
+        sum = longint'(CounterMax);
+      end
+      result[c*CounterBits+:CounterBits] = CounterBits'(sum);
+    end
+    if (clip > longint'(ClipMax)) begin
+      clip = longint'(ClipMax);
+    end
+    result[ClipLsb+:ClipBits] = ClipBits'(clip);
+    return result;
+  endfunction
+
   function automatic longint word_total(logic [DataBits-1:0] word);
     longint total;
     total = longint'(word[ClipLsb+:ClipBits]);
@@ -733,6 +755,10 @@ module bmb_accum_bank
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) track_waiting == track_pending_q);
+
+  // The hold stage's add agrees with the word model
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fix_rmw || absorb |-> added == model_add_delta(add_word, add_delta_in));
 
   // Scan slot. The port schedule blocks reads three cycles before every slot in which the
   // scan may ask, so no eviction meets the slot and every scan access is granted within 16
