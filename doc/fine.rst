@@ -236,7 +236,7 @@ Operation
      - start estimation of a frame, ``frame_i`` valid with the pulse
    * - ``deadline_i``
      - in
-     - pulse, stop the frame
+     - pulse, stop the frame and mark its records late
    * - ``watchdog_i``
      - in
      - pulse, give up the pixel in progress
@@ -257,7 +257,7 @@ Operation
      - fine words of half 1 in pixel order
    * - ``res_valid_o``, ``res_o``, ``res_ready_i``
      - out, out, in
-     - one record body per pixel, in pixel order
+     - one record body per pixel, in pixel order, with the frame's stale mark and late flag
 
 After ``start_i`` the scan delivers every word of half 1 in pixel order and
 the estimator sends one record for every pixel of the build, pixel 0 first.
@@ -269,17 +269,41 @@ not yet been offered on ``res_valid_o``. These records have no returns,
 held until it is accepted, as the handshake requires. ``deadline_i`` while not
 busy is ignored.
 
+Record output
+~~~~~~~~~~~~~
+
+Records leave through a one-entry output register. A loaded record stays on
+``res_o`` with ``res_valid_o`` high until ``res_ready_i``, and the next pixel's
+record is loaded in the cycle it is accepted, so the estimator can send one
+record per cycle. The result store lowers ``res_ready_i`` while its record queue
+is full (:doc:`result_store`, Record path), and the estimator then simply waits.
+The engine finishes the pixel in progress and the scan fills the second buffer,
+and after that the scan waits too.
+
+``res_o.late`` is 0 from ``start_i`` until the first ``deadline_i`` of the
+frame, and 1 from the cycle after it until the next ``start_i``. A record held
+in the output register when the deadline comes is therefore offered as late
+from the next cycle. The result store takes every late record at once and drops
+it when it has no room, so after a deadline the estimator sends the rest of the
+frame at one record per cycle and is idle at most ``Cfg.Pixels + 2`` cycles
+after the pulse. The top level asserts this bound. Only ``res_o.stale`` and
+``res_o.late`` can change while a record is held, and both can only rise.
+
+There is one record source into the result store, this output register, so
+no arbitration is needed. Sequence records of aborted frames leave through the
+same register.
+
 Aborted frames
 ~~~~~~~~~~~~~~
 
 A start with ``frame_i.aborted`` set begins a frame that was aborted before it could be
 estimated. The estimator reads no scan word (``scan_ready_o`` stays low) and sends one
 record per pixel in pixel order with cause ``CauseSequence``, no returns,
-``saturated = 0`` and the frame's number, timestamp and ``degraded``. The result store
-never stalls, so these records leave at most one every four cycles. That is slow enough
-for the ring writer behind an interconnect that takes a beat in about half of the cycles
-(``make test-top-abort``), where 128 records at one per cycle would overflow its 32-record
-queue. ``deadline_i`` and ``watchdog_i`` have no effect on such a frame.
+``saturated = 0`` and the frame's number, timestamp and ``degraded``. They leave at one per
+cycle whenever the result store takes them. ``watchdog_i`` has no effect on such a frame,
+and ``deadline_i`` only marks its remaining records late. The sequencer raises it for an
+aborted frame only when the frames would otherwise wait for these records
+(:doc:`sequencer`, Records of an aborted frame).
 
 Watchdog
 ~~~~~~~~
@@ -299,7 +323,8 @@ pulse in the cycle in which an estimated record is loaded gives up the pixel aft
 pulse while idle, after a deadline, in an aborted frame or when every record has been
 loaded is ignored. Note that a pixel that waits only because the result store is slow to
 accept is given up as well, because records that leave count as progress and nothing
-else does. The longest busy stretch without progress in ``make test-fine`` was 550 cycles
+else does. Behind a stalled interconnect a ``WATCHDOG`` limit below the stall therefore
+turns estimated pixels into watchdog records. The longest busy stretch without progress in ``make test-fine`` was 550 cycles
 (``fine-random-default``), so a ``WATCHDOG`` limit below that gives up pixels that would have
 been estimated.
 

@@ -337,7 +337,8 @@ read of ``IRQ_VECTOR`` pops the head.
    * - 2
      - RESULT_OVERFLOW
      - overflow
-     - a record is dropped because the record queue is full (AXI stalled)
+     - a record whose frame has passed its deadline is dropped because the record queue is
+       full (AXI stalled)
    * - 3
      - LANE_DROP
      - overflow
@@ -576,7 +577,8 @@ are described in :doc:`registers`.
    * - 0x0A0
      - ``RING_DROP_FIFO``
      - RO
-     - [31:0] (0)
+     - [31:0] records of frames past their deadline dropped because the record queue had no
+       room (0)
      - not writable
    * - 0x0A4
      - ``RING_DROP_AGE``

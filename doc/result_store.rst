@@ -3,9 +3,10 @@ Result store
 
 The result store (``bmb_result``) takes the record bodies of the fine estimator, adds the
 check code, writes the records into a ring in host memory over the AXI4 write master and keeps
-each pixel's newest good record in the last-good table. A record that cannot be kept is
-dropped and counted, so AXI backpressure never reaches the estimator. The record format and
-the check code are given in :doc:`interface`.
+each pixel's newest good record in the last-good table. The estimator waits while the record
+queue is full, so a slow interconnect holds records back instead of losing them, but a record
+whose frame has passed its deadline is never held. The record format and the check code are
+given in :doc:`interface`.
 
 The unit is split into five modules:
 
@@ -30,17 +31,41 @@ Record path
 -----------
 
 A record taken from the estimator spends one cycle in the input stage, where its check code
-is computed, and then enters the 32-record queue. When the queue is full, the record is
-dropped, ``RING_DROP_FIFO`` counts it and the RESULT_OVERFLOW event fires. The head of the
-queue moves to the commit point of the ring writer, which commits it into a burst or drops
-it. A record with CAUSE 0 that is not marked stale also goes from the input stage into a
-four-record update queue that feeds the last-good table.
+is computed, and then enters the 32-record queue. The head of the queue moves to the commit
+point of the ring writer, which commits it into a burst or drops it. A record with CAUSE 0
+that is not marked stale also goes from the input stage into a four-record update queue that
+feeds the last-good table.
 
-``res_ready_o`` is low only when the update queue could not take the record now in the input
-stage and one more. The update queue drains at one record per cycle whenever the table port
-is free, so it fills only while the wrap sweep holds the port. ``res_ready_o`` is therefore
-low for at most ``Cfg.Pixels + 8`` cycles once per sweep (136 cycles in the default build),
-and never because of the AXI side.
+The estimator offers one record at a time on ``res_valid_i``, ``res_i`` and holds it until
+``res_ready_o``. We count the record in the input stage against both queues, so a record is
+taken only when the record queue has room for it and the one in the input stage, and the
+update queue has room for the same two. The pop of the current cycle is not counted, which
+costs one place in each queue but keeps the ring writer's commit decision off the ready path.
+
+``res_i.late`` is set by the estimator once the deadline of the record's frame has passed
+(:doc:`fine`, Record output). A late record is always taken in the cycle it is offered. When
+either queue has no room for it, it is dropped in the input stage, ``RING_DROP_FIFO`` counts
+it and the RESULT_OVERFLOW event fires in the next cycle. A record that is not late is never
+dropped here. For example, with AWREADY held low, the estimator's records fill the queue and
+``res_ready_o`` falls. At the next frame's gap start the estimator's deadline passes, the
+record it holds becomes late and is dropped, and the rest of the frame's deadline records
+follow at one per cycle, each dropped while the queue stays full.
+
+``res_ready_o`` falls for one of two reasons:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cause
+     - Longest wait
+   * - update queue full
+     - The update queue drains at one record per cycle whenever the table port is free, so it
+       fills only while the wrap sweep holds the port. The wait is at most ``Cfg.Pixels + 8``
+       cycles once per sweep (136 cycles in the default build).
+   * - record queue full
+     - The queue drains as fast as the commit point takes records, which depends on the
+       interconnect (see `Waiting for the record queue`_).
 
 Ring layout
 -----------
@@ -129,9 +154,8 @@ W beats follow its AW handshake, and bursts are written in AW order. ``AWVALID``
 is out of reset.
 
 The writer commits at most one record per cycle and pauses for at least a cycle between
-bursts, so a
-long stream of records arriving at one per cycle fills the queue. The estimator delivers far
-fewer records than that.
+bursts, so a long stream of records arriving at one per cycle fills the queue, and the
+estimator then waits for room.
 
 Example
 -------
@@ -231,7 +255,49 @@ sets ``RING_RPTR`` to 0. The writer then waits until every closed burst of the p
 has been answered or forgotten and has sent all its W beats. Responses during this wait move
 neither ``RING_WPTR`` nor the halt. Then ``RING_BASE`` and ``RING_SIZE`` are taken, the
 allocation pointer starts at 0 and committing begins. With a slow interconnect the queue can
-fill during this wait, and its drops are counted in ``RING_DROP_FIFO``.
+fill during this wait, and the estimator then waits as well.
+
+Waiting for the record queue
+----------------------------
+
+The ring writer never waits for the estimator, the sequencer or the table. What it does in a
+cycle depends only on the AXI channels, ``RING_RPTR`` and ``RING_CTRL``. The estimator waits
+for the record queue, the queue for the commit point and the commit point for the AXI side,
+and nothing on that chain waits back for the estimator, so a deadlock cannot form. How long
+the estimator waits depends on what holds the commit point:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Ring state
+     - Estimator's wait
+   * - full, halted, disabled
+     - The commit point drops one record per cycle into ``RING_DROP_FULL``, so the queue
+       drains at the rate the estimator fills it and the wait ends within a few cycles.
+   * - re-arming after an enable
+     - Until every closed burst of the previous ring has been answered or forgotten. With
+       ``WATCHDOG`` set, that is at most ``WATCHDOG`` cycles after the last W beat.
+   * - AWREADY or WREADY held low
+     - As long as the interconnect holds them. The block itself sets no limit here, because
+       the response watchdog starts only after the last W beat.
+
+A stalled interconnect still never stops the frames. The sequencer starts the next frame
+without the estimator, and the estimation's deadline comes at the next frame's gap start (or
+at the tail deadline after the last frame), as before. From then on every record of the frame
+is late and is taken at once, so the estimator is idle at most ``Cfg.Pixels + 2`` cycles after
+its deadline pulse. The deadline also stops the scan of half 1, as it always has. A record of an estimation therefore waits at most until its frame's deadline.
+
+Sequence records of an aborted frame have no deadline of their own. They turn late when the
+sequencer has a fine job with a due deadline waiting behind them, or when the abort queue is
+full and would hold back the next frame (:doc:`sequencer`, Records of an aborted frame). Until
+then they wait as long as the interconnect stalls, and only the next estimation waits for
+them.
+
+With AWREADY held low through a whole frame, all of the frame's records that did not fit into
+the open burst, the commit point, the input stage and the queue (about 40, depending on when
+the burst closed) are dropped into ``RING_DROP_FIFO`` after the deadline, and the records
+taken before it are written once AWREADY rises.
 
 Threshold
 ---------
@@ -415,7 +481,7 @@ Counters and events
    * - ``RING_DROP_FULL``
      - records dropped at the commit point because the ring was full, disabled or halted
    * - ``RING_DROP_FIFO``
-     - records dropped at the full record queue
+     - late records dropped in the input stage because a queue had no room
    * - ``RING_DROP_AGE``
      - records dropped at the commit point for their age or a stale mark
    * - ``RING_ERR_ADDR``, ``RING_ERR_CAUSE``
@@ -429,7 +495,7 @@ Counters and events
    * - RING_OVERFLOW
      - each record dropped because the ring was full
    * - RESULT_OVERFLOW
-     - each record dropped at the full queue
+     - each record counted in ``RING_DROP_FIFO``
    * - RING_ERROR
      - the response or the timeout that halts the ring
    * - RING_THRESHOLD
@@ -451,7 +517,10 @@ ring-end limits, the AW within 32 cycles of a burst's first commit, one outcome 
 the commit point and no slot for a dropped record, the staging and outstanding bounds, the
 queue overflow and underflow, the sweep never writing the table and never overlapping a
 second sweep, one table grant per cycle, the 300-cycle word-0 bound, the snapshot pixel rule,
-a stale or empty entry never returning data, and the bound on ``res_ready_o`` being low.
+a stale or empty entry never returning data, a held record keeping its body with only its
+stale and late flags able to rise, the record queue never refusing a record that was taken,
+only late records dropped in the input stage, and the ``Cfg.Pixels + 8`` cycle bound on the
+wait for the update queue.
 
 Testbench
 ---------
@@ -463,7 +532,14 @@ records with table contents and ring contents compared record by record, the age
 the table and at commit, single-bit, double-bit and pixel-index faults injected in every
 column, a wrong check code, a stuck address bit in one macro, a sweep with ages on both sides
 of 16,384 and an uncorrectable entry, the marks on records waiting behind a stalled AW, an
-SLVERR with its error log, and the response watchdog with a late response after re-enabling.
+SLVERR with its error log, the response watchdog with a late response after re-enabling, and
+backpressure. In the backpressure case AWREADY is held low while a record is offered in
+every cycle. The store must hold the estimator before it has taken 200 records and then
+refuse it for 300 cycles with nothing counted in ``RING_DROP_FIFO``. The held record is then
+marked late, and it must be taken in the same cycle, counted once in ``RING_DROP_FIFO`` with
+one RESULT_OVERFLOW pulse. Once AWREADY rises, every record taken must be written in order,
+and a late record offered with room must be kept. The store took 41 records before it held
+the estimator in both builds (``make test-result``).
 A burst then waits 2^25 + 100 cycles with ``WATCHDOG`` at 0, longer than a 25-bit cycle count
 holds, and must time out in the cycle after ``WATCHDOG`` is set to 1,000. The long wait costs
 about 100 s of run time per build in ``make test-result``.

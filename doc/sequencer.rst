@@ -191,6 +191,21 @@ scan is started. The estimator then sends one record per pixel in pixel order, w
 returns zero, saturation clear and the queued frame's fields, without reading a scan word.
 These runs take no deadline and count no miss, and the tail deadline does not cut them.
 
+The records wait for the result store like any other, so behind a stalled interconnect a
+run can last as long as the stall. Two situations would then hold up the frames, and in
+both the sequencer raises ``fine_deadline_o`` during the run, in every cycle while the
+situation lasts:
+
+* a fine job is pending behind the run and its deadline is due (the fine tracker holds the
+  deadline request while the run is exempt from it);
+* the abort queue is full, so no frame can start.
+
+The run is not cut and no miss is counted. The estimator only marks the run's remaining
+records late, and the result store then takes them at once and drops those it has no room
+for (:doc:`result_store`, Waiting for the record queue). The run ends within
+``Cfg.Pixels + 2`` cycles, the pending fine job starts and at once gets its own deadline, as
+it would after any long run.
+
 The queue keeps the order in which frames ended or were aborted. An estimation that is
 running or still waiting for the scan engine when a frame is aborted sends its records
 first. The queue counts how many of its entries are older than the pending fine job, and
