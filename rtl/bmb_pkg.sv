@@ -290,8 +290,10 @@ package bmb_pkg;
     rec_body_t body;
   } record_t;
 
-  // Fine estimator to result store: a record body and the sweep's mark on its frame
+  // Fine estimator to result store: a record body, the sweep's mark on its frame and whether
+  // the frame's deadline has passed, in which case the store may drop it instead of waiting
   typedef struct packed {
+    logic late;
     logic stale;
     rec_body_t body;
   } res_t;

@@ -1,7 +1,9 @@
 // Result store. Every record body gets its check code and waits in a 32-record queue, from
-// which the ring writer commits it into a burst or drops it. A good record also goes to the
-// last-good table through a short update queue. The wrap sweep marks old records in every queue
-// and walks the table, and a marked record is never sent and never enters the table.
+// which the ring writer commits it into a burst or drops it. The estimator is held while the
+// queue has no room, except for a late record (its frame's deadline has passed), which is taken
+// at once and dropped when there is no room. A good record also goes to the last-good table
+// through a short update queue. The wrap sweep marks old records in every queue and walks the
+// table, and a marked record is never sent and never enters the table.
 module bmb_result
   import bmb_pkg::*;
 #(
@@ -91,10 +93,15 @@ module bmb_result
   logic         [         TsBits-1:0] in_sweep_age;
   logic                               in_old_q;
   logic                               in_marked_q;
+  logic                               in_drop_q;
   logic                               res_fire;
+  logic                               room;
+  logic                               upd_room;
+  logic                               rec_room;
 
   // Queues
   logic                               rec_in_ready;
+  logic         [RecordCountBits-1:0] rec_count;
   logic                               rec_out_valid;
   logic                               rec_out_ready;
   ring_record_t                       rec_out;
@@ -127,9 +134,13 @@ module bmb_result
   logic         [               31:0] dropped_fifo_q;
   logic                               evt_result_overflow_q;
 
-  // The update queue reserves a place for the record in the input stage, so a record is
-  // taken only when both would fit
-  assign res_ready_o = 32'(upd_count) + 32'(in_valid_q && in_good_q) < UpdateQueueDepth;
+  // Both queues reserve a place for the record in the input stage, so a record is taken
+  // only when both would fit. The pop of this cycle is not counted, to keep the queue count
+  // off the ring writer's commit decision.
+  assign upd_room = 32'(upd_count) + 32'(in_valid_q && in_good_q) < UpdateQueueDepth;
+  assign rec_room = 32'(rec_count) + 32'(in_valid_q) < RecordQueueDepth;
+  assign room = upd_room && rec_room;
+  assign res_ready_o = room || res_i.late;
   assign res_fire = res_valid_i && res_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -139,9 +150,11 @@ module bmb_result
       in_good_q   <= 1'b0;
       in_marked_q <= 1'b0;
       in_old_q    <= 1'b0;
+      in_drop_q   <= 1'b0;
     end else begin
       in_old_q    <= in_sweep_age >= TsBits'(StaleTicks);
       in_valid_q  <= res_fire;
+      in_drop_q   <= res_fire && !room;
       in_stale_q  <= res_i.stale;
       in_good_q   <= (res_i.body.status.cause == CauseNone) && !res_i.stale;
       in_marked_q <= in_marked;
@@ -162,7 +175,6 @@ module bmb_result
   assign in_stale = in_stale_q || in_marked;
 
   // Record queue
-  /* verilator lint_off PINCONNECTEMPTY */
   bmb_result_queue #(
       .T    (ring_record_t),
       .Depth(RecordQueueDepth),
@@ -170,7 +182,7 @@ module bmb_result
   ) u_record_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (in_valid_q),
+      .in_valid_i (in_valid_q && !in_drop_q),
       .in_ready_o (rec_in_ready),
       .in_data_i  (in_record_q),
       .in_stale_i (in_stale),
@@ -181,17 +193,16 @@ module bmb_result
       .mark_i     (sweep_mark),
       .mark_ts_i  (sweep_ts),
       .marked_o   (rec_marked),
-      .count_o    ()
+      .count_o    (rec_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
-  assign fifo_drop = in_valid_q && !rec_in_ready;
+  assign fifo_drop = in_valid_q && in_drop_q;
 
   // Update queue. Its marks are not counted, because each of its records is also in the
   // record queue or has already left it.
   assign upd_in.pixel = in_record_q.body.pixel;
   assign upd_in.payload = {in_record_q.check, in_record_q.body[BodyRestBits-1:0]};
-  assign upd_push = in_valid_q && in_good_q && !in_marked;
+  assign upd_push = in_valid_q && in_good_q && !in_marked && !in_drop_q;
   assign upd_out_ready = upd_ready || upd_out_stale;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -347,31 +358,37 @@ module bmb_result
     assert ($bits(update_t) == PixelBits + PayloadBits);
   end
 
+  // A held record keeps its body, and its stale and late flags can only rise
   a_res_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      res_valid_i && !res_ready_o |=> res_valid_i && $stable(
-      res_i
-  ));
+      res_valid_i && !res_ready_o |=> res_valid_i && $stable(res_i.body)
+      && (res_i.stale || !$past(res_i.stale)) && (res_i.late || !$past(res_i.late)));
+  a_record_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_q && !in_drop_q |-> rec_in_ready);
+  a_drop_late_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_drop |-> $past(res_i.late));
   a_update_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_push |-> upd_in_ready);
   a_marked_not_to_table :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       upd_out_valid && upd_out_stale |-> !upd_ready);
-  // The estimator waits only while the sweep holds the table port and the update queue drains
-  logic [PixelBits:0] not_ready_q;
+  // The update queue holds the estimator only while the sweep holds the table port and the
+  // queue drains. A wait for the record queue depends on the interconnect and has no bound.
+  logic [PixelBits:0] upd_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      not_ready_q <= '0;
-    end else if (res_ready_o) begin
-      not_ready_q <= '0;
+      upd_wait_q <= '0;
+    end else if (upd_room) begin
+      upd_wait_q <= '0;
     end else begin
-      not_ready_q <= not_ready_q + 1'b1;
+      upd_wait_q <= upd_wait_q + 1'b1;
     end
   end
 
-  a_ready_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(not_ready_q) <= Cfg.Pixels + 8);
+  a_update_wait_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(upd_wait_q) <= Cfg.Pixels + 8);
 `endif
 
 endmodule

@@ -181,6 +181,7 @@ module tb_result
     res_valid = 1'b1;
     res.body  = body;
     res.stale = stale;
+    res.late  = 1'b0;
     while (!res_ready) @(negedge clk);
     @(negedge clk);
     res_valid = 1'b0;
@@ -606,6 +607,95 @@ module tb_result
     end
   endtask
 
+  // Behind a stalled AW the queue fills and the estimator is held with nothing dropped. The
+  // held record then turns late, as at a deadline, and must be taken at once and dropped.
+  task automatic test_backpressure();
+    int fifo_before = int'(stat.dropped_fifo);
+    int full_before = int'(stat.dropped_full);
+    int sent_before = int'(stat.sent);
+    int taken = 0;
+    int held = 0;
+    int overflow_pulses = 0;
+    logic [119:0] body;
+    awready   = 1'b0;
+    timestamp = 16'd2000;
+    ctrl.max_age = '1;
+    res.stale = 1'b0;
+    res.late  = 1'b0;
+
+    // One record per cycle until the store has held one for 300 cycles. Ready is read half
+    // way to the rising edge, after the inputs of this cycle have settled.
+    body = make_body(0, timestamp, 2);
+    res.body  = body;
+    res_valid = 1'b1;
+    while (held < 300) begin
+      #0.5;
+      if (res_ready) begin
+        ring_expect.push_back(full_record(body));
+        taken++;
+        held = 0;
+        @(negedge clk);
+        body = make_body(taken % Pixels, timestamp, 2);
+        res.body = body;
+      end else begin
+        held++;
+        @(negedge clk);
+      end
+      if (taken > 200) begin
+        $display("ERROR backpressure: the store took %0d records behind a stalled AW", taken);
+        errors++;
+        break;
+      end
+    end
+    if (int'(stat.dropped_fifo) != fifo_before) begin
+      $display("ERROR backpressure: %0d records dropped at the queue while the estimator could wait",
+               int'(stat.dropped_fifo) - fifo_before);
+      errors++;
+    end
+
+    // The held record turns late and goes in the same cycle
+    res.late = 1'b1;
+    #0.5;
+    if (!res_ready) begin
+      $display("ERROR backpressure: a late record was not taken at once");
+      errors++;
+    end
+    @(negedge clk);
+    res_valid = 1'b0;
+    res.late  = 1'b0;
+    repeat (4) begin
+      @(negedge clk);
+      if (evt_result_overflow) overflow_pulses++;
+    end
+    if (int'(stat.dropped_fifo) != fifo_before + 1 || overflow_pulses != 1) begin
+      $display("ERROR backpressure: RING_DROP_FIFO +%0d and %0d RESULT_OVERFLOW pulses, expected 1 and 1",
+               int'(stat.dropped_fifo) - fifo_before, overflow_pulses);
+      errors++;
+    end
+
+    // Everything taken is written once the AW moves, and a late record with room is kept
+    awready = 1'b1;
+    wait_quiet();
+    body = make_body(5 % Pixels, timestamp, 2);
+    res.body  = body;
+    res.late  = 1'b1;
+    res_valid = 1'b1;
+    @(negedge clk);
+    res_valid = 1'b0;
+    res.late  = 1'b0;
+    ring_expect.push_back(full_record(body));
+    wait_quiet();
+    if (int'(stat.sent) != sent_before + taken + 1 || int'(stat.dropped_full) != full_before
+        || int'(stat.dropped_fifo) != fifo_before + 1) begin
+      $display("ERROR backpressure: sent %0d dropped_full %0d dropped_fifo %0d, expected %0d, 0, 1",
+               int'(stat.sent) - sent_before, int'(stat.dropped_full) - full_before,
+               int'(stat.dropped_fifo) - fifo_before, taken + 1);
+      errors++;
+    end
+    $display("tb_result build %0d: %0d records taken behind a stalled AW before the estimator was held",
+             Build, taken);
+  endtask
+
   task automatic test_ring_age();
     int dropped_before = int'(stat.dropped_age);
     int drops = 0;
@@ -789,6 +879,8 @@ module tb_result
     check_ring("queue marks");
     test_ring_age();
     check_ring("ring age");
+    test_backpressure();
+    check_ring("backpressure");
     test_errors();
     test_watchdog_raised();
 
