@@ -543,7 +543,9 @@ and runs these cases, each checked by compare.py:
      - three frames of random pixels, sweeps at ages 16,383 and 16,384 in the second
 
 Every case also reads the context window of every pixel after the context is loaded and
-compares it with the loaded entry. In ``fine-abort`` the testbench itself checks the 128
+compares it with the loaded entry. Every case checks ``res_o.late`` of every accepted record, which
+must be 1 exactly when the record is accepted after the edge that took ``deadline_i`` and 0
+in the aborted frame. In ``fine-abort`` the testbench itself checks the 128
 sequence records against the rules under Aborted frames and checks that ``scan_ready_o``
 stays low. In ``fine-watchdog`` it checks that each watchdog record belongs to the pixel
 whose record was next when the pulse came, and compare.py checks that there are exactly two

@@ -1,8 +1,9 @@
 // Fine estimator: turns each pixel's two fine windows of half 1 into one record. Scan words
 // fill one of two pixel buffers while bmb_fine_engine works on the other, and the arg-max,
 // saturation and error flags of a pixel are gathered during the fill. Records leave in pixel
-// order through a one-entry output register. After a deadline the remaining pixels get
-// deadline records and late scan words are dropped. An aborted frame reads no scan words and
+// order through a one-entry output register that waits for the result store. After a deadline
+// the remaining pixels get deadline records, late scan words are dropped and every record is
+// offered as late, which the store takes at once. An aborted frame reads no scan words and
 // gets one sequence record per pixel, and a watchdog expiry gives up the pixel whose record
 // is next, which then gets a watchdog record while the rest of its words are dropped.
 module bmb_fine
@@ -70,11 +71,6 @@ module bmb_fine
   localparam int unsigned BufferWidth = CountersPerWord * CountBits;
   localparam logic [CountBits-1:0] CountMax = '1;
 
-  // The result store never stalls, so sequence records are spaced to what a burst writer
-  // can drain behind a slow interconnect instead of filling its queue at one per cycle
-  localparam int unsigned SequenceSpacing = 4;
-  localparam int unsigned SpacingBits = $clog2(SequenceSpacing);
-
   // Context table
   logic   [Pixels-1:0][AmbientBits-1:0] ctx_ambient_q;
   cause_e [Pixels-1:0]                  ctx_cause_q;
@@ -123,8 +119,10 @@ module bmb_fine
   assign ctx_rd_o = ctx_rd_q;
 
   // Frame state. dead_q sends the remaining pixels with flush_cause_q and no estimation.
+  // late_q follows deadline_i also in an aborted frame, where it only marks the records late.
   logic        active_q;
   logic        dead_q;
+  logic        late_q;
   logic        drop_q;
   cause_e      flush_cause_q;
   frame_info_t frame_q;
@@ -321,14 +319,11 @@ module bmb_fine
   logic                        out_free;
   logic                        load_engine;
   logic                        load_deadline;
-  logic                        load_flush;
-  logic      [SpacingBits-1:0] spacing_q;
   rec_body_t                   record;
 
   assign out_free = !res_valid_q || res_ready_i;
   assign load_engine = active_q && !dead_q && !deadline && !wd_q && eng_done && out_free;
   assign load_deadline = active_q && dead_q && (eng_pixel_q < PixelCountBits'(Pixels)) && out_free;
-  assign load_flush = load_deadline && ((flush_cause_q != CauseSequence) || (spacing_q == '0));
   assign eng_ack = load_engine;
 
   // A word of the given-up pixel still being staged would mark its buffer full a cycle later,
@@ -364,9 +359,9 @@ module bmb_fine
     if (!rst_ni) begin
       active_q         <= 1'b0;
       dead_q           <= 1'b0;
+      late_q           <= 1'b0;
       drop_q           <= 1'b0;
       flush_cause_q    <= CauseDeadline;
-      spacing_q        <= '0;
       wd_q             <= 1'b0;
       skip_q           <= 1'b0;
       frame_q          <= '0;
@@ -418,14 +413,8 @@ module bmb_fine
         end
       end
 
-      if (load_flush) begin
-        spacing_q <= SpacingBits'(SequenceSpacing - 1);
-      end else if (spacing_q != '0) begin
-        spacing_q <= spacing_q - 1'b1;
-      end
-
       // Records
-      if (load_engine || load_flush || load_watchdog) begin
+      if (load_engine || load_deadline || load_watchdog) begin
         res_valid_q <= 1'b1;
         res_q       <= record;
         last_q      <= (eng_pixel_q == PixelCountBits'(Pixels - 1));
@@ -463,11 +452,15 @@ module bmb_fine
         skip_q        <= 1'b0;
         buf_full_q    <= '0;
       end
+      if (deadline_i && active_q) begin
+        late_q <= 1'b1;
+      end
 
       // An aborted frame reads no scan words
       if (start_i) begin
         active_q      <= 1'b1;
         dead_q        <= frame_i.aborted;
+        late_q        <= 1'b0;
         drop_q        <= 1'b0;
         flush_cause_q <= frame_i.aborted ? CauseSequence : CauseDeadline;
         wd_q          <= 1'b0;
@@ -491,6 +484,7 @@ module bmb_fine
   assign res_valid_o = res_valid_q;
   assign res_o.body = res_q;
   assign res_o.stale = frame_marked.stale;
+  assign res_o.late = late_q;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -501,6 +495,10 @@ module bmb_fine
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    res_valid_o && !res_ready_i && res_o.stale |=> res_o.stale);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   res_valid_o && !res_ready_i && res_o.late |=> res_o.late);
+  // Once late, no estimation is left and every record is a deadline or sequence record
+  assert property (@(posedge clk_i) disable iff (!rst_ni) late_q && active_q |-> dead_q);
   // An aborted frame never reads the scan, and a given-up pixel is never estimated
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    active_q && frame_q.aborted |-> !scan_ready_o && dead_q);

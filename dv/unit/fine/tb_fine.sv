@@ -119,6 +119,16 @@ module tb_fine;
   int frame_index = 0;
   int records_seen;
   bit deadline_sent;
+  // Set at the edge that takes the deadline pulse, after which every record is late
+  bit deadline_taken;
+
+  always @(posedge clk) begin
+    if (start) begin
+      deadline_taken <= 1'b0;
+    end else if (deadline && busy) begin
+      deadline_taken <= 1'b1;
+    end
+  end
   int cycle;
   int frame_start_cycle;
   int worst_frame_cycles = 0;
@@ -275,6 +285,11 @@ module tb_fine;
     while (expected_pixel < Pixels) begin
       @(negedge clk);
       if (res_valid && res_ready) begin
+        if (res_word.late != deadline_taken) begin
+          $error("frame %0d pixel %0d: late %0d at cycle %0d, expected %0d", frame_index,
+                 res.pixel, res_word.late, cycle, deadline_taken);
+          errors++;
+        end
         if (res_word.stale != (marked || sweep_marks)) begin
           $error("frame %0d pixel %0d: stale %0d at cycle %0d, expected %0d", frame_index,
                  res.pixel, res_word.stale, cycle, marked || sweep_marks);
@@ -375,7 +390,7 @@ module tb_fine;
         if (int'(res.pixel) != expected_pixel || res.frame != FrameBits'(AbortFrame) ||
             res.timestamp != TsBits'(AbortTimestamp) || !res.status.degraded ||
             res.status.saturated || res.status.cause != CauseSequence || res.ret != '0 ||
-            res_word.stale) begin
+            res_word.stale || res_word.late) begin
           $error("aborted frame: record %h where pixel %0d with cause sequence was expected",
                  res_word, expected_pixel);
           errors++;
