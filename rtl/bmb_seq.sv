@@ -137,6 +137,8 @@ module bmb_seq
   logic peak_fire;
   logic peak_miss;
   logic fine_fire;
+  logic fine_late;
+  logic fine_sequence_late;
   logic fine_miss;
   logic peak_watchdog;
   logic fine_watchdog;
@@ -280,6 +282,7 @@ module bmb_seq
   );
 
   // Engine trackers with their deadlines and watchdogs
+  /* verilator lint_off PINCONNECTEMPTY */
   bmb_seq_tracker #(
       .WatchdogBits(WatchdogBits)
   ) u_peak_tracker (
@@ -297,10 +300,14 @@ module bmb_seq
       .done_o           (peak_done),
       .fire_o           (peak_fire),
       .miss_o           (peak_miss),
+      .late_o           (),
       .watchdog_o       (peak_watchdog)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  // Sequence records take no deadline, and the end of an estimation needs no pulse here
+  // Sequence records take no deadline, and the end of an estimation needs no pulse here.
+  // They are marked late once a fine job with a due deadline or a full abort queue waits
+  // behind them, so that a stalled interconnect cannot hold the frames up.
   /* verilator lint_off PINCONNECTEMPTY */
   bmb_seq_tracker #(
       .WatchdogBits(WatchdogBits)
@@ -319,9 +326,12 @@ module bmb_seq
       .done_o           (),
       .fire_o           (fine_fire),
       .miss_o           (fine_miss),
+      .late_o           (fine_sequence_late),
       .watchdog_o       (fine_watchdog)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  assign fine_late = fine_sequence_late || (abort_run_q && fine_run_q && fine_busy_i && abort_full);
 
   // Tail deadline. Markers may have stopped after the last frame, so the tail counts cycles
   // for the C + G shots that would have come before the next gap.
@@ -425,7 +435,7 @@ module bmb_seq
       end else if (launch_abort) begin
         fine_frame_q <= abort_head;
       end
-      fine_deadline_q <= fine_fire;
+      fine_deadline_q <= fine_fire || fine_late;
       evt_deadline_q  <= peak_miss || fine_miss;
     end
   end

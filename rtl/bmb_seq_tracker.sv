@@ -2,7 +2,8 @@
 // run until the engine's busy flag has risen and fallen, holds the deadline request of the
 // job until the engine is running so that a queued job still gets its deadline, and runs the
 // engine's watchdog. A deadline that cancels the run without counting as a miss (an abort)
-// keeps a counted request counted only when one was already set.
+// keeps a counted request counted only when one was already set. An exempt run is never cut,
+// but late_o tells the engine that a deadline is waiting behind it.
 module bmb_seq_tracker #(
     parameter int unsigned WatchdogBits = 24
 ) (
@@ -20,6 +21,7 @@ module bmb_seq_tracker #(
     output logic                    done_o,
     output logic                    fire_o,
     output logic                    miss_o,
+    output logic                    late_o,
     output logic                    watchdog_o
 );
 
@@ -52,6 +54,7 @@ module bmb_seq_tracker #(
 
   assign fire_o = request_q && run_q && busy_i && !exempt_i;
   assign miss_o = fire_o && count_q;
+  assign late_o = request_q && run_q && busy_i && exempt_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -495,6 +495,23 @@ module bmb_tcspc
   assert property (@(posedge clk_i) disable iff (!rst_n) !$isunknown(irq_o));
   assert property (@(posedge clk_i) disable iff (!rst_n) scan_valid |-> !$isunknown(scan.half));
   assert property (@(posedge clk_i) disable iff (!rst_n) !(peak_start && fine_start));
+
+  // After its deadline the fine estimator sends the rest of its frame at one record per cycle,
+  // because the result store takes every late record at once
+  logic [PixelBits+1:0] fine_late_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      fine_late_cycles_q <= '0;
+    end else if (fine_start || !fine_busy) begin
+      fine_late_cycles_q <= '0;
+    end else if (fine_deadline || (fine_late_cycles_q != '0)) begin
+      fine_late_cycles_q <= fine_late_cycles_q + 1'b1;
+    end
+  end
+
+  a_fine_late_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_n) 32'(fine_late_cycles_q) <= Cfg.Pixels + 2);
 `endif
 
 endmodule
