@@ -193,8 +193,9 @@ current design. A row whose test does not exist yet says so.
      - The wrap sweep holds the table port for about 130 cycles while the estimator puts out
        deadline records at one per cycle. Table updates have nowhere to wait.
      - major
-     - A four-record update queue, and ``res_ready_o`` low for at most ``Cfg.Pixels + 8``
-       cycles once per sweep, never because of AXI backpressure.
+     - A four-record update queue, which holds the estimator for at most ``Cfg.Pixels + 8``
+       cycles once per sweep. A late record is taken at once and dropped when there is no
+       room.
      - ``make test-result`` (asserted bound) and ``make test-top-sweep_stale``, both pass
    * - R22
      - The same-row merge of a bank queue compares two new requests against all 16 entries

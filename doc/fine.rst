@@ -236,7 +236,10 @@ Operation
      - start estimation of a frame, ``frame_i`` valid with the pulse
    * - ``deadline_i``
      - in
-     - pulse, stop the frame and mark its records late
+     - pulse, stop the frame
+   * - ``late_i``
+     - in
+     - the run's processing deadline has passed, mark its records late
    * - ``watchdog_i``
      - in
      - pulse, give up the pixel in progress
@@ -280,14 +283,17 @@ is full (:doc:`result_store`, Record path), and the estimator then simply waits.
 The engine finishes the pixel in progress and the scan fills the second buffer,
 and after that the scan waits too.
 
-``res_o.late`` is 0 from ``start_i`` until the first ``deadline_i`` of the
-frame, and 1 from the cycle after it until the next ``start_i``. A record held
-in the output register when the deadline comes is therefore offered as late
-from the next cycle. The result store takes every late record at once and drops
-it when it has no room, so after a deadline the estimator sends the rest of the
-frame at one record per cycle and is idle at most ``Cfg.Pixels + 2`` cycles
-after the pulse. The top level asserts this bound. Only ``res_o.stale`` and
-``res_o.late`` can change while a record is held, and both can only rise.
+``res_o.late`` is 0 from ``start_i`` until the first cycle in which
+``late_i`` is high while busy, and 1 from the cycle after it until the next
+``start_i``. A record held in the output register at that point is therefore
+offered as late from the next cycle. The sequencer raises ``late_i`` when the
+frames would otherwise wait for this run (:doc:`sequencer`, Processing
+deadline). The result store takes every late record at once and drops it when
+it has no room. A run that has had its deadline, or an aborted frame, then
+sends its remaining records at one per cycle and is idle at most
+``Cfg.Pixels + 2`` cycles after ``late_i``, which the top level asserts. Only
+``res_o.stale`` and ``res_o.late`` can change while a record is held, and both
+can only rise.
 
 There is one record source into the result store, this output register, so
 no arbitration is needed. Sequence records of aborted frames leave through the
@@ -300,10 +306,8 @@ A start with ``frame_i.aborted`` set begins a frame that was aborted before it c
 estimated. The estimator reads no scan word (``scan_ready_o`` stays low) and sends one
 record per pixel in pixel order with cause ``CauseSequence``, no returns,
 ``saturated = 0`` and the frame's number, timestamp and ``degraded``. They leave at one per
-cycle whenever the result store takes them. ``watchdog_i`` has no effect on such a frame,
-and ``deadline_i`` only marks its remaining records late. The sequencer raises it for an
-aborted frame only when the frames would otherwise wait for these records
-(:doc:`sequencer`, Records of an aborted frame).
+cycle whenever the result store takes them. ``deadline_i`` and ``watchdog_i`` have no effect
+on such a frame, while ``late_i`` marks its remaining records late as in any other run.
 
 Watchdog
 ~~~~~~~~
@@ -544,8 +548,9 @@ and runs these cases, each checked by compare.py:
 
 Every case also reads the context window of every pixel after the context is loaded and
 compares it with the loaded entry. Every case checks ``res_o.late`` of every accepted record, which
-must be 1 exactly when the record is accepted after the edge that took ``deadline_i`` and 0
-in the aborted frame. In ``fine-abort`` the testbench itself checks the 128
+must be 1 exactly when the record is accepted after the edge that took ``late_i``.
+``fine-deadline`` pulses ``late_i`` 20 records after the deadline and ``fine-abort`` half
+way through the aborted frame. In ``fine-abort`` the testbench itself checks the 128
 sequence records against the rules under Aborted frames and checks that ``scan_ready_o``
 stays low. In ``fine-watchdog`` it checks that each watchdog record belongs to the pixel
 whose record was next when the pulse came, and compare.py checks that there are exactly two

@@ -337,8 +337,8 @@ read of ``IRQ_VECTOR`` pops the head.
    * - 2
      - RESULT_OVERFLOW
      - overflow
-     - a record whose frame has passed its deadline is dropped because the record queue is
-       full (AXI stalled)
+     - a record is dropped because the record queue is full (AXI stalled) and the frames
+       cannot wait for it
    * - 3
      - LANE_DROP
      - overflow
@@ -577,8 +577,8 @@ are described in :doc:`registers`.
    * - 0x0A0
      - ``RING_DROP_FIFO``
      - RO
-     - [31:0] records of frames past their deadline dropped because the record queue had no
-       room (0)
+     - [31:0] records dropped because the record queue was full when the frames could not
+       wait for them (0)
      - not writable
    * - 0x0A4
      - ``RING_DROP_AGE``

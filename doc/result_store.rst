@@ -42,14 +42,23 @@ taken only when the record queue has room for it and the one in the input stage,
 update queue has room for the same two. The pop of the current cycle is not counted, which
 costs one place in each queue but keeps the ring writer's commit decision off the ready path.
 
-``res_i.late`` is set by the estimator once the deadline of the record's frame has passed
-(:doc:`fine`, Record output). A late record is always taken in the cycle it is offered. When
-either queue has no room for it, it is dropped in the input stage, ``RING_DROP_FIFO`` counts
-it and the RESULT_OVERFLOW event fires in the next cycle. A record that is not late is never
-dropped here. For example, with AWREADY held low, the estimator's records fill the queue and
-``res_ready_o`` falls. At the next frame's gap start the estimator's deadline passes, the
-record it holds becomes late and is dropped, and the rest of the frame's deadline records
-follow at one per cycle, each dropped while the queue stays full.
+``res_i.late`` is set by the estimator once the processing deadline of the record's run has
+passed, that is, once the frames would otherwise have to wait for the estimator
+(:doc:`sequencer`, Processing deadline). A late record is always taken in the cycle it is
+offered. When either queue has no room for it, it is dropped in the input stage,
+``RING_DROP_FIFO`` counts it and the RESULT_OVERFLOW event fires in the next cycle. A record
+that is not late is never dropped here. Deadline records are not late by themselves, so
+the deadline records of an estimation cut short behind a slow interconnect all wait for
+room and reach the ring.
+
+For example, let AWREADY stay low from the middle of frame 5's estimation. Its records fill
+the queue and ``res_ready_o`` falls. At the gap start of frame 6 the estimation gets its
+deadline, and its remaining pixels get deadline records, which wait as well. Frame 6 ends
+and its fine job waits for the estimator. At the gap start of frame 7 that job's deadline
+is due, which is the processing deadline of frame 5's run. The record the estimator holds
+becomes late and is dropped, the rest of frame 5's records follow at one per cycle, each
+dropped while the queue stays full, and frame 6's estimation starts with its deadline
+already due, so all its pixels get deadline records.
 
 ``res_ready_o`` falls for one of two reasons:
 
@@ -283,21 +292,21 @@ the estimator waits depends on what holds the commit point:
        the response watchdog starts only after the last W beat.
 
 A stalled interconnect still never stops the frames. The sequencer starts the next frame
-without the estimator, and the estimation's deadline comes at the next frame's gap start (or
-at the tail deadline after the last frame), as before. From then on every record of the frame
-is late and is taken at once, so the estimator is idle at most ``Cfg.Pixels + 2`` cycles after
-its deadline pulse. The deadline also stops the scan of half 1, as it always has. A record of an estimation therefore waits at most until its frame's deadline.
+without the estimator, and a run of the estimator holds up nothing until the next fine job's
+deadline is due or the abort queue is full. That is the run's processing deadline. From then
+on every record of the run is late and is taken at once. A run with no estimation left (its
+deadline has come, or its frame was aborted) then sends its remaining records at one per
+cycle and is idle at most ``Cfg.Pixels + 2`` cycles after the first ``late_i``, which the top
+level asserts. The next fine job then starts and gets its own deadline at once, as after any
+long run, and the scan of its half is stopped as usual.
 
-Sequence records of an aborted frame have no deadline of their own. They turn late when the
-sequencer has a fine job with a due deadline waiting behind them, or when the abort queue is
-full and would hold back the next frame (:doc:`sequencer`, Records of an aborted frame). Until
-then they wait as long as the interconnect stalls, and only the next estimation waits for
-them.
-
-With AWREADY held low through a whole frame, all of the frame's records that did not fit into
-the open burst, the commit point, the input stage and the queue (about 40, depending on when
-the burst closed) are dropped into ``RING_DROP_FIFO`` after the deadline, and the records
-taken before it are written once AWREADY rises.
+So a record waits at most until the processing deadline of its run. When frames follow
+back to back, that is one frame period after the run's own deadline, and nothing is lost as
+long as the interconnect lets the run finish by then. With AWREADY held low through more than
+a frame, the records that did not fit into the open burst, the commit point, the
+input stage and the queue (about 40, depending on when the burst closed) are taken before
+the processing deadline and written once AWREADY rises, and the rest of the run is dropped
+into ``RING_DROP_FIFO``.
 
 Threshold
 ---------
@@ -538,8 +547,8 @@ every cycle. The store must hold the estimator before it has taken 200 records a
 refuse it for 300 cycles with nothing counted in ``RING_DROP_FIFO``. The held record is then
 marked late, and it must be taken in the same cycle, counted once in ``RING_DROP_FIFO`` with
 one RESULT_OVERFLOW pulse. Once AWREADY rises, every record taken must be written in order,
-and a late record offered with room must be kept. The store took 41 records before it held
-the estimator in both builds (``make test-result``).
+and a late record offered with room must be kept. The store took 39 records before it held
+the estimator in the default build and 41 in the small build (``make test-result``).
 A burst then waits 2^25 + 100 cycles with ``WATCHDOG`` at 0, longer than a 25-bit cycle count
 holds, and must time out in the cycle after ``WATCHDOG`` is set to 1,000. The long wait costs
 about 100 s of run time per build in ``make test-result``.

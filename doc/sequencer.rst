@@ -122,6 +122,29 @@ lost markers skip the whole gap. The deadline then fires as soon as the consumer
 and raised its busy flag, so every pixel still gets its record. A job whose consumer
 finished on its own before that is not counted as a miss.
 
+Processing deadline
+~~~~~~~~~~~~~~~~~~~
+
+The fine estimator holds each record until the result store takes it, so behind a stalled
+interconnect a run of the estimator can last past its deadline. A run gets one deadline
+pulse at most. Once it has had it, the fine tracker treats the run as exempt, as it treats a
+sequence run, so a later deadline request is kept for the job behind the run and is neither
+fired nor counted twice.
+
+The run's processing deadline passes when the frames would otherwise have to wait for it:
+
+* a deadline request is held while the run goes on, which means the next fine job is
+  pending and its own deadline is due (or the tail deadline has come);
+* the abort queue is full, so no frame can start.
+
+From the cycle after either holds, and for as long as it holds while the run is busy, the
+sequencer raises ``fine_late_o``. The estimator then marks the rest of the run's records
+late, and the result store takes them at once and drops those it has no room for
+(:doc:`result_store`, Waiting for the record queue). A run with no estimation left ends
+within ``Cfg.Pixels + 2`` cycles, and the pending fine job then starts and gets its deadline
+at once. The deadline records of a run cut by its own deadline are not late, so behind a slow
+interconnect they wait and none is lost.
+
 Lost markers
 ------------
 
@@ -190,21 +213,8 @@ oldest entry is handed to it with ``fine_start_o`` and ``fine_frame_o.aborted`` 
 scan is started. The estimator then sends one record per pixel in pixel order, with both
 returns zero, saturation clear and the queued frame's fields, without reading a scan word.
 These runs take no deadline and count no miss, and the tail deadline does not cut them.
-
-The records wait for the result store like any other, so behind a stalled interconnect a
-run can last as long as the stall. Two situations would then hold up the frames, and in
-both the sequencer raises ``fine_deadline_o`` during the run, in every cycle while the
-situation lasts:
-
-* a fine job is pending behind the run and its deadline is due (the fine tracker holds the
-  deadline request while the run is exempt from it);
-* the abort queue is full, so no frame can start.
-
-The run is not cut and no miss is counted. The estimator only marks the run's remaining
-records late, and the result store then takes them at once and drops those it has no room
-for (:doc:`result_store`, Waiting for the record queue). The run ends within
-``Cfg.Pixels + 2`` cycles, the pending fine job starts and at once gets its own deadline, as
-it would after any long run.
+Their records wait for the result store like any other, until the run's processing deadline
+(`Processing deadline`_) marks them late.
 
 The queue keeps the order in which frames ended or were aborted. An estimation that is
 running or still waiting for the scan engine when a frame is aborted sends its records

@@ -1,11 +1,12 @@
 // Fine estimator: turns each pixel's two fine windows of half 1 into one record. Scan words
 // fill one of two pixel buffers while bmb_fine_engine works on the other, and the arg-max,
 // saturation and error flags of a pixel are gathered during the fill. Records leave in pixel
-// order through a one-entry output register that waits for the result store. After a deadline
-// the remaining pixels get deadline records, late scan words are dropped and every record is
-// offered as late, which the store takes at once. An aborted frame reads no scan words and
-// gets one sequence record per pixel, and a watchdog expiry gives up the pixel whose record
-// is next, which then gets a watchdog record while the rest of its words are dropped.
+// order through a one-entry output register that waits for the result store, and after
+// late_i they are offered as late, which the store takes at once. After a deadline the
+// remaining pixels get deadline records and late scan words are dropped. An aborted frame
+// reads no scan words and gets one sequence record per pixel, and a watchdog expiry gives up
+// the pixel whose record is next, which then gets a watchdog record while the rest of its
+// words are dropped.
 module bmb_fine
   import bmb_pkg::*;
 #(
@@ -34,6 +35,7 @@ module bmb_fine
     input  logic        start_i,
     input  frame_info_t frame_i,
     input  logic        deadline_i,
+    input  logic        late_i,
     input  logic        watchdog_i,
     output logic        busy_o,
     output logic        progress_o,
@@ -118,8 +120,8 @@ module bmb_fine
 
   assign ctx_rd_o = ctx_rd_q;
 
-  // Frame state. dead_q sends the remaining pixels with flush_cause_q and no estimation.
-  // late_q follows deadline_i also in an aborted frame, where it only marks the records late.
+  // Frame state. dead_q sends the remaining pixels with flush_cause_q and no estimation, and
+  // late_q marks the rest of the frame's records as ones the result store may drop.
   logic        active_q;
   logic        dead_q;
   logic        late_q;
@@ -452,7 +454,7 @@ module bmb_fine
         skip_q        <= 1'b0;
         buf_full_q    <= '0;
       end
-      if (deadline_i && active_q) begin
+      if (late_i && active_q) begin
         late_q <= 1'b1;
       end
 
@@ -497,8 +499,6 @@ module bmb_fine
                    res_valid_o && !res_ready_i && res_o.stale |=> res_o.stale);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    res_valid_o && !res_ready_i && res_o.late |=> res_o.late);
-  // Once late, no estimation is left and every record is a deadline or sequence record
-  assert property (@(posedge clk_i) disable iff (!rst_ni) late_q && active_q |-> dead_q);
   // An aborted frame never reads the scan, and a given-up pixel is never estimated
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    active_q && frame_q.aborted |-> !scan_ready_o && dead_q);

@@ -41,6 +41,7 @@ module bmb_seq
     output logic fine_start_o,
     output frame_info_t fine_frame_o,
     output logic fine_deadline_o,
+    output logic fine_late_o,
     input logic fine_busy_i,
     input logic peak_progress_i,
     input logic fine_progress_i,
@@ -137,8 +138,8 @@ module bmb_seq
   logic peak_fire;
   logic peak_miss;
   logic fine_fire;
-  logic fine_late;
-  logic fine_sequence_late;
+  logic fine_fired_q;
+  logic fine_run_late;
   logic fine_miss;
   logic peak_watchdog;
   logic fine_watchdog;
@@ -305,9 +306,9 @@ module bmb_seq
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Sequence records take no deadline, and the end of an estimation needs no pulse here.
-  // They are marked late once a fine job with a due deadline or a full abort queue waits
-  // behind them, so that a stalled interconnect cannot hold the frames up.
+  // Sequence records take no deadline, and the end of an estimation needs no pulse here. A
+  // run that has had its deadline takes no second one while its records wait for the result
+  // store, and a request meant for the job behind it turns the run late instead.
   /* verilator lint_off PINCONNECTEMPTY */
   bmb_seq_tracker #(
       .WatchdogBits(WatchdogBits)
@@ -319,19 +320,27 @@ module bmb_seq
       .pending_i        (fine_pending),
       .request_i        ((gap_q || tail_expired) && (fine_pending || (fine_run_q && !abort_run_q))),
       .cancel_i         (1'b0),
-      .exempt_i         (abort_run_q),
+      .exempt_i         (abort_run_q || fine_fired_q),
       .progress_i       (fine_progress_i),
       .watchdog_cycles_i(ctrl_i.watchdog_cycles),
       .run_o            (fine_run_q),
       .done_o           (),
       .fire_o           (fine_fire),
       .miss_o           (fine_miss),
-      .late_o           (fine_sequence_late),
+      .late_o           (fine_run_late),
       .watchdog_o       (fine_watchdog)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign fine_late = fine_sequence_late || (abort_run_q && fine_run_q && fine_busy_i && abort_full);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fine_fired_q <= 1'b0;
+    end else if (launch_fine || launch_abort) begin
+      fine_fired_q <= 1'b0;
+    end else if (fine_fire) begin
+      fine_fired_q <= 1'b1;
+    end
+  end
 
   // Tail deadline. Markers may have stopped after the last frame, so the tail counts cycles
   // for the C + G shots that would have come before the next gap.
@@ -401,6 +410,7 @@ module bmb_seq
   logic fine_start_q;
   frame_info_t fine_frame_q;
   logic fine_deadline_q;
+  logic fine_late_q;
   logic evt_deadline_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -413,6 +423,7 @@ module bmb_seq
       fine_start_q <= 1'b0;
       fine_frame_q <= '0;
       fine_deadline_q <= 1'b0;
+      fine_late_q <= 1'b0;
       evt_deadline_q <= 1'b0;
     end else begin
       scan_cmd_q.start <= launch_peak || launch_fine;
@@ -435,7 +446,9 @@ module bmb_seq
       end else if (launch_abort) begin
         fine_frame_q <= abort_head;
       end
-      fine_deadline_q <= fine_fire || fine_late;
+      fine_deadline_q <= fine_fire;
+      // The run's records become droppable once the frames would otherwise wait for it
+      fine_late_q <= fine_run_late || (fine_run_q && fine_busy_i && abort_full);
       evt_deadline_q  <= peak_miss || fine_miss;
     end
   end
@@ -457,6 +470,7 @@ module bmb_seq
   assign fine_start_o = fine_start_q;
   assign fine_frame_o = fine_frame_q;
   assign fine_deadline_o = fine_deadline_q;
+  assign fine_late_o = fine_late_q;
   assign timestamp_o = timestamp_q;
   assign evt_deadline_o = evt_deadline_q;
   assign evt_marker_timeout_o = abort_q && timeout_q;
@@ -520,7 +534,8 @@ module bmb_seq
         peak_start_o,
         fine_start_o,
         peak_deadline_o,
-        fine_deadline_o
+        fine_deadline_o,
+        fine_late_o
       }
   ));
 `endif

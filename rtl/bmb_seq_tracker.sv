@@ -3,7 +3,7 @@
 // job until the engine is running so that a queued job still gets its deadline, and runs the
 // engine's watchdog. A deadline that cancels the run without counting as a miss (an abort)
 // keeps a counted request counted only when one was already set. An exempt run is never cut,
-// but late_o tells the engine that a deadline is waiting behind it.
+// and late_o tells it that a request is waiting behind it.
 module bmb_seq_tracker #(
     parameter int unsigned WatchdogBits = 24
 ) (

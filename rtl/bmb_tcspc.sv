@@ -135,6 +135,7 @@ module bmb_tcspc
   logic                   fine_start;
   frame_info_t            fine_frame;
   logic                   fine_deadline;
+  logic                   fine_late;
   logic                   fine_busy;
   logic                   fine_watchdog;
   logic                   fine_progress;
@@ -329,6 +330,7 @@ module bmb_tcspc
     .start_i     (fine_start),
     .frame_i     (fine_frame),
     .deadline_i  (fine_deadline),
+    .late_i      (fine_late),
     .watchdog_i  (fine_watchdog),
     .busy_o      (fine_busy),
     .progress_o  (fine_progress),
@@ -370,6 +372,7 @@ module bmb_tcspc
     .fine_start_o       (fine_start),
     .fine_frame_o       (fine_frame),
     .fine_deadline_o    (fine_deadline),
+    .fine_late_o        (fine_late),
     .fine_busy_i        (fine_busy),
     .peak_progress_i    (peak_progress),
     .fine_progress_i    (fine_progress),
@@ -496,17 +499,33 @@ module bmb_tcspc
   assert property (@(posedge clk_i) disable iff (!rst_n) scan_valid |-> !$isunknown(scan.half));
   assert property (@(posedge clk_i) disable iff (!rst_n) !(peak_start && fine_start));
 
-  // After its deadline the fine estimator sends the rest of its frame at one record per cycle,
-  // because the result store takes every late record at once
+  // A run with no estimation left (after its deadline, or an aborted frame) sends the rest of
+  // its records at one per cycle once they are late, because the store takes them at once
+  logic                 fine_dead_q;
+  logic                 fine_marked_late_q;
   logic [PixelBits+1:0] fine_late_cycles_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
+      fine_dead_q        <= 1'b0;
+      fine_marked_late_q <= 1'b0;
       fine_late_cycles_q <= '0;
-    end else if (fine_start || !fine_busy) begin
+    end else if (fine_start) begin
+      fine_dead_q        <= fine_frame.aborted;
+      fine_marked_late_q <= 1'b0;
       fine_late_cycles_q <= '0;
-    end else if (fine_deadline || (fine_late_cycles_q != '0)) begin
-      fine_late_cycles_q <= fine_late_cycles_q + 1'b1;
+    end else begin
+      if (fine_busy && fine_deadline) begin
+        fine_dead_q <= 1'b1;
+      end
+      if (fine_busy && fine_late) begin
+        fine_marked_late_q <= 1'b1;
+      end
+      if (!fine_busy) begin
+        fine_late_cycles_q <= '0;
+      end else if (fine_dead_q && fine_marked_late_q) begin
+        fine_late_cycles_q <= fine_late_cycles_q + 1'b1;
+      end
     end
   end
 

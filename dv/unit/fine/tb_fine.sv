@@ -29,6 +29,7 @@ module tb_fine;
   logic                        start;
   frame_info_t                 frame_info;
   logic                        deadline;
+  logic                        late;
   logic                        watchdog;
   logic                        busy;
   logic                        progress;
@@ -57,6 +58,7 @@ module tb_fine;
       .start_i       (start),
       .frame_i       (frame_info),
       .deadline_i    (deadline),
+      .late_i        (late),
       .watchdog_i    (watchdog),
       .busy_o        (busy),
       .progress_o    (progress),
@@ -119,14 +121,14 @@ module tb_fine;
   int frame_index = 0;
   int records_seen;
   bit deadline_sent;
-  // Set at the edge that takes the deadline pulse, after which every record is late
-  bit deadline_taken;
+  // Set at the edge that takes the late pulse, after which every record is late
+  bit late_taken;
 
   always @(posedge clk) begin
     if (start) begin
-      deadline_taken <= 1'b0;
-    end else if (deadline && busy) begin
-      deadline_taken <= 1'b1;
+      late_taken <= 1'b0;
+    end else if (late && busy) begin
+      late_taken <= 1'b1;
     end
   end
   int cycle;
@@ -285,9 +287,9 @@ module tb_fine;
     while (expected_pixel < Pixels) begin
       @(negedge clk);
       if (res_valid && res_ready) begin
-        if (res_word.late != deadline_taken) begin
+        if (res_word.late != late_taken) begin
           $error("frame %0d pixel %0d: late %0d at cycle %0d, expected %0d", frame_index,
-                 res.pixel, res_word.late, cycle, deadline_taken);
+                 res.pixel, res_word.late, cycle, late_taken);
           errors++;
         end
         if (res_word.stale != (marked || sweep_marks)) begin
@@ -390,7 +392,7 @@ module tb_fine;
         if (int'(res.pixel) != expected_pixel || res.frame != FrameBits'(AbortFrame) ||
             res.timestamp != TsBits'(AbortTimestamp) || !res.status.degraded ||
             res.status.saturated || res.status.cause != CauseSequence || res.ret != '0 ||
-            res_word.stale || res_word.late) begin
+            res_word.stale || res_word.late != late_taken) begin
           $error("aborted frame: record %h where pixel %0d with cause sequence was expected",
                  res_word, expected_pixel);
           errors++;
@@ -399,8 +401,10 @@ module tb_fine;
       end
       @(posedge clk);
       res_ready <= ($urandom_range(99) < ready_percent);
+      late <= (expected_pixel == Pixels / 2) && !late_taken;
     end
     res_ready <= 1'b0;
+    late <= 1'b0;
     @(posedge clk);
     if (busy) begin
       $error("aborted frame: busy_o still high after the last record");
@@ -419,6 +423,12 @@ module tb_fine;
     deadline_sent = 1'b1;
     @(posedge clk);
     deadline <= 1'b0;
+    // The records after the deadline stay plain until the late pulse
+    wait (records_seen >= deadline_after + 20);
+    @(posedge clk);
+    late <= 1'b1;
+    @(posedge clk);
+    late <= 1'b0;
   endtask
 
   task automatic run_frame(int line_base);
@@ -546,6 +556,7 @@ module tb_fine;
     start = 1'b0;
     frame_info = '0;
     deadline = 1'b0;
+    late = 1'b0;
     watchdog = 1'b0;
     timestamp = '0;
     ts_sweep = 1'b0;
