@@ -291,7 +291,7 @@ package bmb_pkg;
   } record_t;
 
   // Fine estimator to result store: a record body, the sweep's mark on its frame and whether
-  // the frame's deadline has passed, in which case the store may drop it instead of waiting
+  // the run's processing deadline has passed, in which case the store may drop it
   typedef struct packed {
     logic late;
     logic stale;

@@ -1,6 +1,6 @@
 // Result store. Every record body gets its check code and waits in a 32-record queue, from
 // which the ring writer commits it into a burst or drops it. The estimator is held while the
-// queue has no room, except for a late record (its frame's deadline has passed), which is taken
+// queue has no room, except for a late record (the frames cannot wait for it), which is taken
 // at once and dropped when there is no room. A good record also goes to the last-good table
 // through a short update queue. The wrap sweep marks old records in every queue and walks the
 // table, and a marked record is never sent and never enters the table.
