@@ -41,14 +41,22 @@ def significant_bins(counts, background, k):
     return (excess > 0.0) & (excess * excess > k * k * background)
 
 
-def centroid_return(counts, peak, span, base, background, walk, offset, merged, window):
+def bin_ticks_of(params):
+    """Fine bin width in ticks, 1 unless the parameters name another."""
+    return int(params.get("fine_bin_ticks", 1))
+
+
+def centroid_return(counts, peak, span, base, bin_ticks, background, walk, offset, merged,
+                    window):
     bins = len(counts)
     low = max(peak - span, 0)
     high = min(peak + span, bins - 1)
     net = np.maximum(counts[low:high + 1] - background, 0.0)
     signal = float(net.sum())
     moment = float((np.arange(high - low + 1) * net).sum())
-    position = base + low + moment / signal + 0.5
+    # A bin of several ticks stands for its middle, (bin_ticks - 1) / 2 ticks above its first
+    # tick, and every tick for its own centre half a tick above its count
+    position = base + (low + moment / signal) * bin_ticks + (bin_ticks - 1) / 2.0 + 0.5
 
     # Walk index and confidence from the floored intensity, as in the block
     intensity_floor = min(int(np.floor(signal)), INTENSITY_MAX)
@@ -74,6 +82,7 @@ def centroid_return(counts, peak, span, base, background, walk, offset, merged, 
 def window_returns(params, counts, base, background, offset, window):
     """Returns of one valid window: none, one (merged or not) or two."""
     span = span_of(params)
+    bin_ticks = bin_ticks_of(params)
     k = params["fine_k"] / 16.0
     walk = params["walk"]
     significant = significant_bins(counts, background, k)
@@ -91,13 +100,14 @@ def window_returns(params, counts, base, background, offset, window):
     candidate = (np.abs(index - first) > span) & rising & falling & significant
 
     if not candidate.any():
-        return [centroid_return(counts, first, span, base, background, walk, offset, False,
-                                window)]
+        return [centroid_return(counts, first, span, base, bin_ticks, background, walk, offset,
+                                False, window)]
     second = int(index[candidate][np.argmax(counts[candidate])])
     if abs(second - first) <= 2 * span:
-        return [centroid_return(counts, first, span, base, background, walk, offset, True,
-                                window)]
-    return [centroid_return(counts, peak, span, base, background, walk, offset, False, window)
+        return [centroid_return(counts, first, span, base, bin_ticks, background, walk, offset,
+                                True, window)]
+    return [centroid_return(counts, peak, span, base, bin_ticks, background, walk, offset, False,
+                            window)
             for peak in (first, second)]
 
 
@@ -154,6 +164,8 @@ def read_case_file(path):
                     "fine_span": values[4],
                     "walk": values[5:5 + WALK_ENTRIES],
                 }
+                if len(values) > 5 + WALK_ENTRIES:
+                    params["fine_bin_ticks"] = values[5 + WALK_ENTRIES]
             else:
                 lines.append(values)
     if params is None:

@@ -29,6 +29,15 @@ package bmb_ref_pkg;
   // Products of the peak test reach 64 bits in the wide build
   typedef logic [127:0] wide_t;
 
+  // Fine window geometry: a window spans two coarse bins in every build
+  function automatic int unsigned ref_window_ticks(bmb_cfg_t cfg);
+    return 2 * (RangeTicks / cfg.CoarseBins);
+  endfunction
+
+  function automatic int unsigned ref_fine_bin_ticks(bmb_cfg_t cfg);
+    return ref_window_ticks(cfg) / cfg.FineBins;
+  endfunction
+
   // Log index of the fine estimator, four steps per octave
   function automatic int ref_log_index(longint value);
     int lead = 0;
@@ -50,8 +59,8 @@ package bmb_ref_pkg;
     int bin_shift = int'(clog2(cfg.CoarseBins));
     longint count_max = (longint'(1) << cfg.CounterBits) - 1;
     longint coarse_width = longint'(RangeTicks) / longint'(bin_count);
-    longint fine_bins = longint'(cfg.FineBins);
-    longint base_top = longint'(RangeTicks) - fine_bins;
+    longint window_ticks = longint'(ref_window_ticks(cfg));
+    longint base_top = longint'(RangeTicks) - window_ticks;
     longint hist[];
     longint filter[];
     longint total = 0;
@@ -122,7 +131,7 @@ package bmb_ref_pkg;
     // Window bases
     for (int k = 0; k < 2; k++) begin
       if (pass[k]) begin
-        raw[k]  = longint'(best[k]) * coarse_width + coarse_width / 2 - fine_bins / 2;
+        raw[k]  = longint'(best[k]) * coarse_width + coarse_width / 2 - window_ticks / 2;
         base[k] = raw[k];
         if (raw[k] < 0) begin
           base[k] = 0;
@@ -140,9 +149,9 @@ package bmb_ref_pkg;
       int upper = 1 - lower;
       longint distance = base[upper] - base[lower];
       if (distance < 0) distance = -distance;
-      if (distance < fine_bins) begin
-        if (clamp_low[lower]) base[upper] = base[lower] + fine_bins;
-        else if (clamp_high[upper]) base[lower] = base[upper] - fine_bins;
+      if (distance < window_ticks) begin
+        if (clamp_low[lower]) base[upper] = base[lower] + window_ticks;
+        else if (clamp_high[upper]) base[lower] = base[upper] - window_ticks;
         else $error("ref_peak: windows at %0d and %0d overlap with no clamp", base[0], base[1]);
       end
     end
@@ -188,7 +197,7 @@ package bmb_ref_pkg;
 
   // Centroid, range, intensity and confidence of one return
   function automatic ref_return_t fine_return(
-      longint hist[], int peak, int span, longint base, longint background,
+      longint hist[], int peak, int span, longint base, longint bin_ticks, longint background,
       logic signed [15:0] offset, logic signed [15:0] walk[WalkEntries], bit merged, int window);
     int bin_count = hist.size();
     int low = (peak - span < 0) ? 0 : peak - span;
@@ -213,7 +222,8 @@ package bmb_ref_pkg;
     end
     if (signal <= 0) $error("ref_fine: empty centroid at bin %0d", peak);
     centroid  = (signal > 0) ? (moment * 256) / signal : 0;
-    position  = 256 * base + 256 * longint'(low) + centroid + longint'(BinCentreQ8);
+    position  = 256 * base + bin_ticks * (256 * longint'(low) + centroid) +
+                bin_ticks * longint'(BinCentreQ8);
 
     intensity = signal >> 8;
     if (intensity > IntensityMax) intensity = IntensityMax;
@@ -247,6 +257,7 @@ package bmb_ref_pkg;
       logic [7:0] fine_k, logic [15:0] fine_scale, logic [3:0] fine_span,
       logic signed [15:0] offset, logic signed [15:0] walk[WalkEntries], frame_info_t frame);
     int bin_count = int'(cfg.FineBins);
+    longint bin_ticks = longint'(ref_fine_bin_ticks(cfg));
     longint count_max = (longint'(1) << cfg.CounterBits) - 1;
     longint background = (longint'(ctx.ambient) * longint'(fine_scale)) >> ScaleShift;
     longint k_square = longint'(fine_k) * longint'(fine_k);
@@ -298,10 +309,12 @@ package bmb_ref_pkg;
 
       separation = (second > first) ? second - first : first - second;
       merged = (second >= 0) && (separation <= 2 * span);
-      peak_return = fine_return(hist, first, span, base, background, offset, walk, merged, window);
+      peak_return = fine_return(hist, first, span, base, bin_ticks, background, offset, walk,
+                                merged, window);
       found.push_back(peak_return);
       if (second >= 0 && !merged) begin
-        peak_return = fine_return(hist, second, span, base, background, offset, walk, 1'b0, window);
+        peak_return = fine_return(hist, second, span, base, bin_ticks, background, offset, walk,
+                                  1'b0, window);
         found.push_back(peak_return);
       end
     end
@@ -541,6 +554,8 @@ package bmb_ref_pkg;
       logic [TimeBits-1:0] time_bits = TimeBits'(time_tick);
       int coarse_shift = TimeBits - int'(clog2(cfg.CoarseBins));
       int fine_bins = int'(cfg.FineBins);
+      int window_ticks = int'(ref_window_ticks(cfg));
+      int bin_ticks = int'(ref_fine_bin_ticks(cfg));
       half = 0;
       word = 0;
       counter = 0;
@@ -560,11 +575,11 @@ package bmb_ref_pkg;
       for (int k = 0; k < 2; k++) begin
         int base = int'(entry.base[k]);
         if (entry.win_valid[k] && entry.tag == tag && time_tick >= base &&
-            time_tick < base + fine_bins) begin
-          int offset = time_tick - base;
+            time_tick < base + window_ticks) begin
+          int bin = (time_tick - base) / bin_ticks;
           half = 1;
-          word = k * (fine_bins / CountersPerWord) + (offset >> 2);
-          counter = offset & 3;
+          word = k * (fine_bins / CountersPerWord) + (bin >> 2);
+          counter = bin & 3;
           return RejNone;
         end
       end

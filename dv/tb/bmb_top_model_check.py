@@ -35,6 +35,9 @@ def read_cases(path):
                 "fine_span": values[4],
                 "walk": values[5:69],
             }
+            # The top-level tests add the fine bin width in ticks after the walk table
+            if len(values) > 69:
+                params["fine_bin_ticks"] = values[69]
         elif fields[0] == "R":
             if pixel_line is None:
                 raise ValueError("record line without a pixel line")
@@ -115,6 +118,9 @@ def main():
     parser.add_argument("--min-pixels", type=int, default=100)
     parser.add_argument("--two-returns", default="",
                         help="comma-separated pixels whose records must hold two separate returns")
+    parser.add_argument("--every-record", type=int, default=0,
+                        help="exactly this many records, each with a return and each compared "
+                             "however many returns it holds")
     args = parser.parse_args()
     two_return_pixels = {int(p) for p in args.two_returns.split(",") if p}
 
@@ -133,9 +139,13 @@ def main():
     worst_two = 0.0
     for pixel_line, record in pairs:
         if record[5] != 0:
+            if args.every_record:
+                failures += 1
+                print(f"pixel {record[0]} frame {record[1]}: cause {record[5]}, no estimate")
             continue
         hw_returns = returns_of(record)
         model_returns = model.estimate_pixel(params, pixel_line)
+        by_range_order = record[0] in two_return_pixels
         if record[0] in two_return_pixels:
             # Both returns must be there, separate, in the model and in the block
             two_compared += 1
@@ -145,6 +155,14 @@ def main():
                 print(f"two returns expected for pixel {record[0]} frame {record[1]}: block "
                       f"{hw_returns}, model {model_returns}")
                 continue
+            hw_returns = by_range(hw_returns)
+            model_returns = by_range(model_returns)
+        elif args.every_record:
+            if not hw_returns:
+                failures += 1
+                print(f"pixel {record[0]} frame {record[1]}: no return, model {model_returns}")
+                continue
+            by_range_order = True
             hw_returns = by_range(hw_returns)
             model_returns = by_range(model_returns)
         # Otherwise single-target pixels: the model and the block both see at most one return
@@ -165,7 +183,7 @@ def main():
                 moved = list(pixel_line)
                 moved[1] = max(moved[1] + delta, 0)
                 moved_returns = model.estimate_pixel(params, moved)
-                if record[0] in two_return_pixels:
+                if by_range_order:
                     moved_returns = by_range(moved_returns)
                 result = matches(moved_returns, hw_returns)
                 if result is not None:
@@ -200,6 +218,9 @@ def main():
         if two_compared == 0:
             print("FAIL model: no record of the two-return pixels")
             return 1
+    if args.every_record and len(pairs) != args.every_record:
+        print(f"FAIL model: {len(pairs)} records, expected {args.every_record}")
+        return 1
     if compared < args.min_pixels:
         print(f"FAIL model: only {compared} single-target pixels compared")
         return 1
