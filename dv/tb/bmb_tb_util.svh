@@ -51,8 +51,9 @@
     reg_write("TAPS", {8'd1, 8'd5, 8'd8, 8'd2});
     reg_write("FINE_K", 8'd48);
     // Background per fine bin over ambient per coarse bin: fine shots over coarse shots
-    // times one tick over one coarse bin
-    reg_write("FINE_SCALE", (fine_shots * 65536) / (coarse_shots * ((1 << TimeBits) / Cfg.CoarseBins)));
+    // times one fine bin over one coarse bin
+    reg_write("FINE_SCALE", (fine_shots * fine_bin_ticks() * 65536) /
+                            (coarse_shots * ((1 << TimeBits) / Cfg.CoarseBins)));
     reg_write("FINE_SPAN", 2);
     reg_write("RING_BASE", 32'h8000_0000);
     reg_write("RING_SIZE", 10);

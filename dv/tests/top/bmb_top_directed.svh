@@ -6,17 +6,17 @@
   function automatic void window_pair(int unsigned low_bin, int unsigned high_bin,
                                       output int base_low, output int base_high);
     int bin_ticks = (1 << TimeBits) / Cfg.CoarseBins;
-    int fine_bins = Cfg.FineBins;
-    int top = (1 << TimeBits) - fine_bins;
-    int raw_low = int'(low_bin) * bin_ticks + bin_ticks / 2 - fine_bins / 2;
-    int raw_high = int'(high_bin) * bin_ticks + bin_ticks / 2 - fine_bins / 2;
+    int width = fine_window_ticks();
+    int top = (1 << TimeBits) - width;
+    int raw_low = int'(low_bin) * bin_ticks + bin_ticks / 2 - width / 2;
+    int raw_high = int'(high_bin) * bin_ticks + bin_ticks / 2 - width / 2;
     bit low_clamped = raw_low < 0;
     bit high_clamped = raw_high > top;
     base_low = low_clamped ? 0 : raw_low;
     base_high = high_clamped ? top : raw_high;
-    if (base_high - base_low < fine_bins) begin
-      if (low_clamped) base_high = base_low + fine_bins;
-      else if (high_clamped) base_low = base_high - fine_bins;
+    if (base_high - base_low < width) begin
+      if (low_clamped) base_high = base_low + width;
+      else if (high_clamped) base_low = base_high - width;
     end
   endfunction
 
@@ -36,8 +36,9 @@
     setup_block(64, 16, 48);
     // A span of 4 keeps the three-tick pulse inside one centroid
     reg_write("FINE_SPAN", 4);
-    $fdisplay(sb.case_file, "P %0d %0d %0d %0d %0d%s", Cfg.CounterBits, Cfg.FineBins,
-              sb.shadow.fine_k, sb.shadow.fine_scale, sb.shadow.fine_span, walk_text());
+    $fdisplay(sb.case_file, "P %0d %0d %0d %0d %0d%s %0d", Cfg.CounterBits, Cfg.FineBins,
+              sb.shadow.fine_k, sb.shadow.fine_scale, sb.shadow.fine_span, walk_text(),
+              fine_bin_ticks());
     spad.stream = StreamPhysics;
     spad.clear_targets();
     spad.pulse_taps = '{1.0, 4.0, 1.0};
@@ -73,7 +74,7 @@
                    frame, pixels[index], peak_bins[index][0], peak_bins[index][1], low, high,
                    entry.win_valid, base_low, base_high);
           if (entry.win_valid != 2'b11 || low != base_low || high != base_high ||
-              high - low < Cfg.FineBins)
+              high - low < fine_window_ticks())
             fail($sformatf("two_bin: pixel %0d frame %0d windows %0d and %0d valid %b, expected %0d and %0d",
                            pixels[index], frame, low, high, entry.win_valid, base_low, base_high));
         end
@@ -291,7 +292,7 @@
   // the one past the middle of the window (bin 65 at tick 4321 in the default build).
   task automatic test_clip_fine();
     localparam int unsigned ClipPixel = 9;
-    int unsigned clip_time = window_base_of(4321) + Cfg.FineBins / 2 + 1;
+    int unsigned clip_time = window_base_of(4321) + fine_window_ticks() / 2 + 1;
     int unsigned fine_shots = 1200;
     bit [31:0] loss;
     void'($value$plusargs("FINE_SHOTS=%d", fine_shots));

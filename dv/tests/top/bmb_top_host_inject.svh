@@ -370,10 +370,10 @@
       real mass[64];
       int base = int'(entry.base[window]);
       if (!entry.win_valid[window]) continue;
-      if (tick - 8.0 < real'(base) || tick + 8.0 >= real'(base + int'(Cfg.FineBins))) continue;
+      if (tick - 8.0 < real'(base) || tick + 8.0 >= real'(base + fine_window_ticks())) continue;
       foreach (mass[index]) mass[index] = 0.0;
       for (int bin = 0; bin < int'(Cfg.FineBins); bin++) begin
-        real distance = real'(base + bin) + 0.5 - tick;
+        real distance = real'(base + bin * fine_bin_ticks()) + real'(fine_bin_ticks()) / 2.0 - tick;
         mass[bin / CountersPerWord] += $exp(-distance * distance / (2.0 * spad.sigma_ticks * spad.sigma_ticks));
       end
       for (int word = 0; word < int'(Cfg.FineBins / CountersPerWord); word++)

@@ -586,24 +586,35 @@
       fail($sformatf("TURNAROUND %0d outside 1 to 16384", turnaround));
   endtask
 
+  // A fine window spans two coarse bins in every build
+  function automatic int fine_window_ticks();
+    return 2 * ((1 << TimeBits) / int'(Cfg.CoarseBins));
+  endfunction
+
+  function automatic int fine_bin_ticks();
+    return fine_window_ticks() / int'(Cfg.FineBins);
+  endfunction
+
   // Base of the fine window that the peak search centres on the coarse bin of a time
   function automatic int window_base_of(int unsigned time_tick);
     int bin_ticks = (1 << TimeBits) / Cfg.CoarseBins;
-    int raw = int'(time_tick) / bin_ticks * bin_ticks + bin_ticks / 2 - int'(Cfg.FineBins) / 2;
-    int top = (1 << TimeBits) - int'(Cfg.FineBins);
+    int raw = int'(time_tick) / bin_ticks * bin_ticks + bin_ticks / 2 - fine_window_ticks() / 2;
+    int top = (1 << TimeBits) - fine_window_ticks();
     return (raw < 0) ? 0 : (raw > top) ? top : raw;
   endfunction
 
   // First and last coarse bin, two targets in one coarse bin, saturated retroreflector
   task automatic test_corners();
     localparam int unsigned RetroPixel = 6;
-    // The targets sit at fixed places in their fine windows. In the small build a window
-    // covers only the middle half of its coarse bin and is never clamped, so the edge
-    // targets move inwards with it.
-    real first_tick = real'(window_base_of(0) + 20);
-    real last_tick = real'(window_base_of((1 << TimeBits) - 1) + Cfg.FineBins - 12);
-    int close_base = window_base_of(5000);
-    int merged_base = window_base_of(7000);
+    // The edge targets sit in the first and the last coarse bin of the range. The pairs are
+    // spaced in fine bins from the start of their coarse bin, so they keep their meaning
+    // against FINE_SPAN when a fine bin is wider than a tick.
+    real first_tick = 20.0;
+    real last_tick = real'((1 << TimeBits) - 12);
+    real bin_width = real'(fine_bin_ticks());
+    int bin_ticks = (1 << TimeBits) / int'(Cfg.CoarseBins);
+    int close_start = 5000 / bin_ticks * bin_ticks;
+    int merged_start = 7000 / bin_ticks * bin_ticks;
     bit [31:0] loss;
     // The retroreflector fills every free lane slot, so it meets the scene's events in its
     // bank and losses are allowed here; every one must be counted
@@ -620,10 +631,10 @@
     spad.pulse_taps = '{1.0};
     spad.add_target(0, first_tick, 0.7);
     spad.add_target(1, last_tick, 0.7);
-    spad.add_target(2, real'(close_base) + 40.5, 0.6);
-    spad.add_target(2, real'(close_base) + 52.5, 0.5);
-    spad.add_target(3, real'(merged_base) + 56.5, 0.6);
-    spad.add_target(3, real'(merged_base) + 59.5, 0.5);
+    spad.add_target(2, real'(close_start) + 8.5 * bin_width, 0.6);
+    spad.add_target(2, real'(close_start) + 20.5 * bin_width, 0.5);
+    spad.add_target(3, real'(merged_start) + 24.5 * bin_width, 0.6);
+    spad.add_target(3, real'(merged_start) + 27.5 * bin_width, 0.5);
     spad.dead_ticks = 4;
     spad.fixed_pixel = RetroPixel;
     spad.fixed_time = 9000;
@@ -695,8 +706,9 @@
     wait_cleared();
     setup_block(64, 16, 32);
     write_calibration();
-    $fdisplay(sb.case_file, "P %0d %0d %0d %0d %0d%s", Cfg.CounterBits, Cfg.FineBins,
-              sb.shadow.fine_k, sb.shadow.fine_scale, sb.shadow.fine_span, walk_text());
+    $fdisplay(sb.case_file, "P %0d %0d %0d %0d %0d%s %0d", Cfg.CounterBits, Cfg.FineBins,
+              sb.shadow.fine_k, sb.shadow.fine_scale, sb.shadow.fine_span, walk_text(),
+              fine_bin_ticks());
     spad.stream = StreamPhysics;
     spad.clear_targets();
     for (int pixel = 0; pixel < Cfg.Pixels; pixel++) begin
@@ -1417,6 +1429,7 @@
       "host_lg_inject": test_host_lg_inject();
       "selftest_timeout": test_selftest_timeout();
       "table_check_count": test_table_check_count();
+      "step": test_step();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
