@@ -292,12 +292,12 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        ``clip_fine``, ``ecc_mid_search``, ``model``, ``inject_single``, ``inject_double`` and
        ``throughput``
      - The default build's test of that name in the small build (32 pixels, 128 coarse bins,
-       64 fine bins, 10-bit counters) and the wide build (14-bit counters). Pixels, bins,
-       words and macro columns come from the build configuration. In the small build a fine
-       window covers only the middle half of its coarse bin and is never clamped, so the
-       edge targets of ``corners`` sit 20 ticks inside the first window and 12 ticks inside
-       the last (ticks 52 and 16,340), the close pairs and the clipped bin of ``clip_fine``
-       keep their places within the window, and the windows of ``two_bin`` do not abut. The
+       64 fine bins of 4 ticks, 10-bit counters) and the wide build (14-bit counters).
+       Pixels, bins, words and macro columns come from the build configuration. The edge
+       targets of ``corners`` sit at the same ticks in every build, the close pairs of
+       ``corners`` are spaced in fine bins, and the clipped bin of ``clip_fine`` is the
+       first bin past the middle of its window. The small build's windows span two of its
+       128-tick coarse bins, so those of ``two_bin`` abut at both ends of the range. The
        campaigns take one fault per pixel and frame, so the small build's single-bit
        campaign needs three frames per half and its double-bit campaign 44 frames with every
        pixel faulted. ``test-top-small-model`` runs six frames so that at least 100
@@ -313,10 +313,11 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
      - One frame of 128 pixels, then ``TURNAROUND``
      - at most 16,384 cycles
    * - ``test-top-corners``
-     - Returns in the first and last coarse bin, two targets 12 ticks apart and two 3 ticks
-       apart in one coarse bin, a saturated retroreflector bin on top of the scene with the
-       invariant exact and clips in both halves. The pulse is one tick wide here, so each
-       target fills exactly one fine bin and the pairs are the cases named.
+     - Returns in the first and last coarse bin of the range (ticks 20 and 16,372), two
+       targets 12 fine bins apart and two 3 fine bins apart in one coarse bin, a saturated
+       retroreflector bin on top of the scene with the invariant exact and clips in both
+       halves. The pulse is one tick wide here, so each target fills exactly one fine bin
+       and the pairs are the cases named. Every record is compared with the reference model
      - two returns above the span, one merged below it
    * - ``test-top-two_bin``
      - Two strong targets in the centres of coarse bins 100 and 102 (804 and 820 ns) of
@@ -330,6 +331,17 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
      - Three frames of single targets on every pixel with random walk and offset tables,
        against the double-precision model
      - range within 2 mm
+   * - ``test-top-step``, ``test-top-small-step``, ``test-top-wide-step``
+     - One target per pixel, stepped across a coarse bin over the pixels and frames in
+       steps of a coarse bin over the number of records (0.25 tick in two frames of 128
+       pixels, 0.8 tick in five frames of 32 in the small build). Every third step lies in
+       the first coarse bin of the range and every third in the last, the others in inner
+       bins. The pulse is Gaussian (2.4 ticks) with no dead time, ``FINE_SPAN`` covers
+       8 ticks to either side, and walk and offsets are zero. Every record must hold a
+       return within 4 ticks of its target and match the double-precision model, whatever
+       the number of its returns, and the mean error over the targets at least 8 ticks
+       from the ends of the range must be within a quarter tick
+     - range within 2 mm in every build
    * - ``test-top-registers``
      - Every register and table at its reset value (the error log words NO-SNAPSHOT, then
        zero from the snapshot of the empty log), 56 PSLVERR cases with the unchanged value
@@ -1358,11 +1370,6 @@ the top level. The ECC campaign judges the error log by its first event only, be
 frame holds one fault per pixel. The testbench does not judge the exact cycle at
 which the marker timeout ends the phase, only that events are rejected from 16 cycles after
 it on.
-
-In the small build a fine window of 64 ticks covers only the middle half of its 128-tick
-coarse bin (:doc:`peak`, Window bases), so the small build's tests place their targets
-inside the windows. A return in the outer quarters of a coarse bin, or below tick 32 or
-above tick 16,351, is not tested in that build.
 
 Three of the newer tests reach their case in a way worth knowing. The scan never pauses
 inside a pixel during the peak search, because the gap has no traffic on the banks, so
