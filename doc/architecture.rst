@@ -6,8 +6,8 @@ and frame. Events enter on two lanes per cycle, are checked by the ingress and a
 into histograms held in eight banks of SECDED-protected SRAM. A frame first builds a coarse
 histogram of every pixel over the whole 2.048 us window. During a short gap the coarse
 histograms are searched for the two strongest returns, and the result places two narrow
-fine windows per pixel. The fine phase then histograms only those windows at the full
-125 ps resolution, and during the next frame's coarse phase the fine estimator turns each
+fine windows per pixel, each two coarse bins wide. The fine phase then histograms only
+those windows at 125 ps resolution (500 ps in the small build), and during the next frame's coarse phase the fine estimator turns each
 window into a range in millimeters. Every result leaves the block as a 128-bit record with
 a check code and a timestamp, written into a host ring over AXI4.
 
@@ -78,6 +78,50 @@ SRAM wrapper ``bmb_sram_sp``, a FIFO, a skid buffer, the reset synchronizer and 
 sequential divider. Units talk only through valid/ready channels (valid-only where the
 receiver can always take the transfer), and their payloads are structs passed to the
 modules as type parameters.
+
+Builds
+------
+
+Three builds are defined in ``bmb_pkg`` as values of the configuration struct
+``bmb_cfg_t``, and the block takes one of them as its parameter ``Cfg``. The test and lint
+targets number them 0, 1 and 2 (``build_cfg``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Number
+     - ``Pixels``
+     - ``CoarseBins``
+     - ``FineBins``
+     - ``FineBinTicks``
+     - ``CounterBits``
+   * - default
+     - 0
+     - 128
+     - 256
+     - 128
+     - 1
+     - 12
+   * - small
+     - 1
+     - 32
+     - 128
+     - 64
+     - 4
+     - 10
+   * - wide
+     - 2
+     - 128
+     - 256
+     - 128
+     - 1
+     - 14
+
+A coarse bin is ``16384 / CoarseBins`` ticks wide and a fine bin ``FineBinTicks`` ticks. A
+fine window of ``FineBins`` bins always spans two coarse bins (128 ticks in the default and
+wide builds, 256 in the small build), and elaboration fails for a configuration where it
+does not.
 
 Frame timing
 ------------

@@ -51,8 +51,8 @@ For each pixel the estimator uses these values.
      - ``ctrl_i.walk[j]``, ``j`` of 0 to 63
      - signed Q8.8 ticks, 16 bits
 
-``M`` is the build's ``FineBins`` (128, or 64 in the small build). A
-``fine_span`` of 0 is used as 1 and a value above 8 as 8.
+``M`` is the build's ``FineBins`` and ``T`` its ``FineBinTicks``, the width of a
+fine bin in ticks. A ``fine_span`` of 0 is used as 1 and a value above 8 as 8.
 
 The scan delivers ``2 * M / 4`` words per pixel. Word ``w`` belongs to window
 ``k = w / (M / 4)``, and its counter ``c`` holds bin
@@ -61,6 +61,42 @@ bits of each counter field are used. The context table holds ``A``, the cause,
 the saturation flag, the window valid bits and the tag of every pixel in flip-flops. It is
 written whenever ``ctx_valid_i`` is asserted and is cleared by reset.
 
+Window geometry
+---------------
+
+A fine window spans two coarse bins and is centred on the coarse bin that the
+peak search chose (:doc:`peak`, Window bases). The window holds ``M`` bins of
+``T`` ticks each, and ``M * T`` is twice the coarse bin width in every build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Coarse bin
+     - ``M``
+     - ``T``
+     - Window
+   * - default, wide
+     - 64 ticks
+     - 128
+     - 1 tick
+     - 128 ticks
+   * - small
+     - 128 ticks
+     - 64
+     - 4 ticks
+     - 256 ticks
+
+Fine bin ``i`` of window ``k`` holds the events at ticks ``base[k] + T * i`` to
+``base[k] + T * i + T - 1`` (:doc:`ingress`, Bin and word mapping). A tick
+``n`` stands for the time from ``n`` to ``n + 1`` ticks, so the bin's centre is
+at ``base[k] + T * i + T / 2`` ticks. In the small build, for example, bin 10
+of a window at base 4032 holds ticks 4072 to 4075 and stands for 4074.0 ticks.
+
+The peak rules, the centroid half-span ``H`` and the centroid itself count
+bins, so in the small build ``H = 2`` reaches 8 ticks to either side of the
+peak. Only the position below converts bins to ticks.
+
 Algorithm
 ---------
 
@@ -68,7 +104,11 @@ Background
 ~~~~~~~~~~
 
 The background per fine bin is ``b = (A * S) >> 16`` in Q.8 counts. It is the
-same for both windows of the pixel.
+same for both windows of the pixel. The host sets ``S`` to the fine shots times
+the fine bin width over the coarse shots times the coarse bin width. With the
+default 1,200 fine and 400 coarse shots that is 3,072 (3/64) in the default and
+wide builds and 6,144 (3/32) in the small build, whose fine bins are four ticks
+wide.
 
 Net counts and significance
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -115,10 +155,14 @@ A return at bin ``p`` uses the bins ``lo = max(p - H, 0)`` to
 
 ``Ssum`` is positive because ``p`` is significant. The position in Q.8 ticks is
 
-``t = 256 * base[k] + 256 * lo + q + 128``.
+``t = 256 * base[k] + 256 * T * lo + T * q + 128 * T``.
 
-The 128 moves the result from the start of a bin to its centre. A fine bin is
-one tick (125 ps).
+The last term moves the result from the start of a bin to its centre, half a
+tick in the default build and two ticks in the small build. ``T`` is a power
+of two, so the products are shifts. The centroid keeps its eight fraction bits
+of a bin, which is 1/64 tick (0.29 mm) in the small build, well inside the
+2 mm accuracy target of 0.107 tick. In the default and wide builds ``T = 1``,
+so ``t = 256 * base[k] + 256 * lo + q + 128`` there.
 
 Intensity and walk correction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -364,7 +408,11 @@ Case file
 ``dv/unit/fine/gen_cases.py`` writes it. The first line holds the global
 parameters:
 
-``counter_bits fine_bins fine_k fine_scale fine_span walk[0] ... walk[63]``
+``counter_bits fine_bins fine_k fine_scale fine_span walk[0] ... walk[63]
+fine_bin_ticks``
+
+``fine_bin_ticks`` is ``T`` of the build. The top-level testbench writes the
+same line, with a leading ``P``, into its case file.
 
 Every further line is one pixel:
 
@@ -393,8 +441,8 @@ Model interface
 
 ``dv/model/bmb_fine_model.py`` provides ``estimate_pixel(params,
 pixel_line)``. ``params`` is a dictionary with the keys ``counter_bits``,
-``fine_bins``, ``fine_k``, ``fine_scale``, ``fine_span`` and ``walk`` (a list
-of 64 integers). ``pixel_line`` is the list of integers of one pixel line. The
+``fine_bins``, ``fine_bin_ticks``, ``fine_k``, ``fine_scale``, ``fine_span`` and
+``walk`` (a list of 64 integers). ``pixel_line`` is the list of integers of one pixel line. The
 function returns the pixel's returns in record order, at most two, as
 dictionaries:
 
@@ -415,8 +463,8 @@ dictionaries:
      - float, ``Ssum`` in counts (the sort key)
 
 The model uses the real background ``A * S / 2^24`` counts per bin, the
-significance test with it, the true centroid ``Msum / Ssum`` and
-18.73702863 mm per tick. The peak rules, the walk index (from the floored
+significance test with it, the true centroid ``Msum / Ssum`` converted to ticks
+as under Centroid, and 18.73702863 mm per tick. The peak rules, the walk index (from the floored
 ``I``) and the confidence (from the floored ``I`` and ``B``) follow the
 integer rules above. A pixel whose context cause is not ``CauseNone`` has no
 returns. The model does not see ECC errors or deadlines, which are not in the

@@ -159,46 +159,75 @@ In the coarse phase the request goes to half 0 and the time is cut to a coarse b
    word    = bin >> 2
    counter = bin & 3
 
-In the fine phase the request goes to half 1. Window ``k`` of the pixel's entry matches when
-``win_valid[k]`` is set, the entry's tag equals ``phase_i.tag`` and
-``base[k] <= time < base[k] + FineBins``. Window 0 is tested first, which matters only if the
-windows overlap. With ``offset = time - base[k]``:
+In the fine phase the request goes to half 1. A fine bin is ``FineBinTicks`` ticks wide (1 in
+the default and wide builds, 4 in the small build), so a window spans
+``FineBins * FineBinTicks`` ticks, which is two coarse bins in every build. Window ``k`` of the
+pixel's entry matches when ``win_valid[k]`` is set, the entry's tag equals ``phase_i.tag`` and
+``base[k] <= time < base[k] + FineBins * FineBinTicks``. Window 0 is tested first, which
+matters only if the windows overlap. With ``offset = time - base[k]``:
 
 .. code-block:: text
 
-   word    = k * (FineBins / 4) + (offset >> 2)
-   counter = offset & 3
+   bin     = offset >> log2(FineBinTicks)
+   word    = k * (FineBins / 4) + (bin >> 2)
+   counter = bin & 3
 
-Every request carries ``phase_i.tag``. In the default build (256 coarse bins, 128 fine bins):
+Every request carries ``phase_i.tag``. Some examples:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 16 44 14 13 13
 
-   * - Event
+   * - Build
+     - Event
      - Half
      - Word
      - Counter
-   * - coarse, time 11999 (bin 187)
+   * - default
+     - coarse, time 11999 (bin 187)
      - 0
      - 46
      - 3
-   * - fine, bases 1000 and 3000, time 1077
+   * - default
+     - fine, bases 1000 and 3000, time 1077
      - 1
      - 19
      - 1
-   * - fine, bases 1000 and 3000, time 3005
+   * - default
+     - fine, bases 1000 and 3000, time 3005
      - 1
      - 33
      - 1
-   * - fine, bases 1000 and 3000, time 1128
+   * - default
+     - fine, bases 1000 and 3000, time 1128
+     - rejected
+     -
+     -
+   * - small
+     - coarse, time 11999 (bin 93)
+     - 0
+     - 23
+     - 1
+   * - small
+     - fine, bases 1000 and 3000, time 1077 (bin 19)
+     - 1
+     - 4
+     - 3
+   * - small
+     - fine, bases 1000 and 3000, time 3255 (bin 63)
+     - 1
+     - 31
+     - 3
+   * - small
+     - fine, bases 1000 and 3000, time 1256
      - rejected
      -
      -
 
 The window compare takes ``time - base[k]`` with a borrow bit on top and checks that every
-bit above ``log2(FineBins)`` is zero. A time below the base then fails by its borrow, and a
-base near the top of the range needs no wider adder.
+bit from ``log2(FineBins * FineBinTicks)`` up is zero. A time below the base then fails by its
+borrow, and a base near the top of the range needs no wider adder. The bin is the offset
+with its low ``log2(FineBinTicks)`` bits dropped, so no divider is needed.
 
 Window table
 ------------

@@ -155,8 +155,10 @@ in ``ACCEPTED``.
 
 An accepted event becomes one increment of one histogram counter. In the coarse phase the
 counter is coarse bin ``time >> (14 - log2(coarse bins))`` of the pixel (8 ns bins in the
-default build). In the fine phase it is fine bin ``time - base`` of the window that holds
-the time (125 ps bins), where window 0 is tested first. The two lanes are independent. Two
+default build). In the fine phase it is fine bin ``(time - base) >> log2(fine bin ticks)`` of
+the window that holds the time, where window 0 is tested first. A fine bin is one tick
+(125 ps) in the default and wide builds and four ticks (500 ps) in the small build, and a
+window spans two coarse bins in every build. The two lanes are independent. Two
 events of one cycle on the same counter both count, and their order is free.
 
 An accepted event can still be lost inside the block when a lane's queue is full. Such a
@@ -506,7 +508,9 @@ are described in :doc:`registers`.
    * - 0x04C
      - ``FINE_SCALE``
      - RW idle
-     - [15:0] Q0.16 (3072)
+     - [15:0] Q0.16 (3072). Fine shots times fine bin width over coarse shots times coarse
+       bin width, which scales the coarse ambient to one fine bin. The reset value suits the
+       default and wide builds with the default shot counts, and the small build needs 6144
      - next cycle
    * - 0x050
      - ``FINE_SPAN``

@@ -57,7 +57,8 @@ Notation
 --------
 
 The build gives ``N = Cfg.CoarseBins`` (a power of two, ``n = log2(N)``, at most 256),
-``M = Cfg.FineBins``, ``CB = Cfg.CounterBits`` and ``P = Cfg.Pixels``. A pixel arrives as
+``M = Cfg.FineBins``, ``Wf = Cfg.FineBinTicks``, ``CB = Cfg.CounterBits`` and
+``P = Cfg.Pixels``. A pixel arrives as
 ``W = N/4`` scan words. Bin ``4w+c`` of the pixel is ``count[c]`` of word ``w``, so ``h[i]``
 for ``i = 0 .. N-1`` are the pixel's counts (only the low ``CB`` bits of each count field are
 used). The full range is ``R = 16384`` ticks.
@@ -127,28 +128,52 @@ maxima that pass.
 Window bases
 ~~~~~~~~~~~~
 
-A coarse bin spans ``Wc = R/N`` ticks (64 in the default build). For a selected bin ``b`` the
-raw base, in ticks, is::
+A coarse bin spans ``Wc = R/N`` ticks (64 in the default build, 128 in the small build), and a
+fine window spans ``Lw = M*Wf = 2*Wc`` ticks in every build. For a selected bin ``b`` the raw
+base, in ticks, is::
 
-   raw = b*Wc + Wc/2 - M/2
+   raw = b*Wc + Wc/2 - Lw/2
 
-which centres the fine window on the coarse bin. The base is ``raw`` clamped to
-``[0, R - M]``. Clamping at the bottom happens when ``raw < 0`` and at the top when
-``raw > R - M``.
+which centres the fine window on the coarse bin, so the window reaches half a coarse bin into
+each neighbour. The base is ``raw`` clamped to ``[0, R - Lw]``. Clamping at the bottom happens
+when ``raw < 0`` and at the top when ``raw > R - Lw``.
 
-If both windows are valid and overlap after clamping (``|base0 - base1| < M``), the window that
-was not clamped is moved so that the two abut:
+If both windows are valid and overlap after clamping (``|base0 - base1| < Lw``), the window
+that was not clamped is moved so that the two abut:
 
 * the lower window was clamped at the bottom. The upper window is moved to start at the lower
-  window's end (``base = lower base + M``).
+  window's end (``base = lower base + Lw``).
 * the upper window was clamped at the top. The lower window is moved to end at the upper
-  window's start (``base = upper base - M``).
+  window's start (``base = upper base - Lw``).
 
-Because the maxima are two bins apart and ``2*Wc >= M`` in every build, windows can only overlap
-when one of them was clamped, and never both at one edge. In the default build bin 0 gives
-``raw = -32`` and base 0, and a second peak at bin 2 (raw 96) is moved to 128. At the top, bin
-255 clamps to 16256 and a second peak at bin 253 (raw 16160) is moved to 16128. The small build
-never clamps (its bases run from 32 to 16288).
+Because the maxima are two bins apart and ``Lw = 2*Wc``, windows can only overlap when one of
+them was clamped, and never both at one edge. An elaboration error stops a build whose
+``M*Wf`` is not ``2*Wc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``Wc``
+     - ``Lw``
+     - Bin 0
+     - Second peak at bin 2
+     - Top bin
+     - Second peak two below the top
+   * - default, wide
+     - 64
+     - 128
+     - raw -32, base 0
+     - raw 96, moved to 128
+     - bin 255, raw 16288, base 16256
+     - bin 253, raw 16160, moved to 16128
+   * - small
+     - 128
+     - 256
+     - raw -64, base 0
+     - raw 192, moved to 256
+     - bin 127, raw 16192, base 16128
+     - bin 125, raw 15936, moved to 15872
 
 Context entry
 ~~~~~~~~~~~~~
