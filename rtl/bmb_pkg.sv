@@ -7,11 +7,18 @@ package bmb_pkg;
     int unsigned CoarseBins;
     int unsigned FineBins;
     int unsigned CounterBits;
+    int unsigned FineBinTicks;
   } bmb_cfg_t;
 
-  localparam bmb_cfg_t CfgDefault = '{Pixels: 128, CoarseBins: 256, FineBins: 128, CounterBits: 12};
-  localparam bmb_cfg_t CfgSmall = '{Pixels: 32, CoarseBins: 128, FineBins: 64, CounterBits: 10};
-  localparam bmb_cfg_t CfgWide = '{Pixels: 128, CoarseBins: 256, FineBins: 128, CounterBits: 14};
+  localparam bmb_cfg_t CfgDefault = '{
+      Pixels: 128, CoarseBins: 256, FineBins: 128, CounterBits: 12, FineBinTicks: 1
+  };
+  localparam bmb_cfg_t CfgSmall = '{
+      Pixels: 32, CoarseBins: 128, FineBins: 64, CounterBits: 10, FineBinTicks: 4
+  };
+  localparam bmb_cfg_t CfgWide = '{
+      Pixels: 128, CoarseBins: 256, FineBins: 128, CounterBits: 14, FineBinTicks: 1
+  };
 
   function automatic bmb_cfg_t build_cfg(int unsigned build);
     case (build)
@@ -95,6 +102,21 @@ package bmb_pkg;
 
   function automatic int unsigned data_bits(bmb_cfg_t cfg);
     return CountersPerWord * cfg.CounterBits + ClipBits;
+  endfunction
+
+  // Fine window geometry in ticks
+  function automatic int unsigned coarse_bin_ticks(bmb_cfg_t cfg);
+    return (1 << TimeBits) / cfg.CoarseBins;
+  endfunction
+
+  function automatic int unsigned fine_window_ticks(bmb_cfg_t cfg);
+    return cfg.FineBins * cfg.FineBinTicks;
+  endfunction
+
+  // A fine window spans two coarse bins, and its bins are a power of two of ticks wide
+  function automatic bit fine_geometry_ok(bmb_cfg_t cfg);
+    return cfg.FineBinTicks != 0 && cfg.FineBinTicks == (1 << clog2(cfg.FineBinTicks))
+        && fine_window_ticks(cfg) == 2 * coarse_bin_ticks(cfg);
   endfunction
 
   // Hsiao code capacity: odd-weight columns of weight three or more

@@ -19,7 +19,8 @@ module bmb_formal_ring
     input logic                   m_axi_bvalid_i
 );
 
-  localparam bmb_cfg_t Cfg = '{Pixels: 4, CoarseBins: 128, FineBins: 64, CounterBits: 10};
+  localparam bmb_cfg_t Cfg = '{Pixels: 4, CoarseBins: 128, FineBins: 64, CounterBits: 10,
+                                  FineBinTicks: 4};
 
   // The slave takes at most this many bursts ahead of their responses
   localparam int unsigned Depth = 8;
