@@ -80,6 +80,9 @@ module bmb_ingress
       ) - 1 > WordMaxBits) begin : gen_bad_fine
     $error("Cfg.FineBins must be a power of two that fits the time and word fields");
   end
+  if (!fine_geometry_ok(Cfg)) begin : gen_bad_fine_ticks
+    $error("Cfg.FineBins x Cfg.FineBinTicks must be two coarse bins, in power-of-two bins");
+  end
 
   // Marker port register (stage 1)
   logic               mk_valid;

@@ -38,6 +38,8 @@ module bmb_ingress_lane
 
   localparam int unsigned CoarseShift = clog2(Cfg.CoarseBins);
   localparam int unsigned FineShift = clog2(Cfg.FineBins);
+  localparam int unsigned TickShift = clog2(Cfg.FineBinTicks);
+  localparam int unsigned WindowShift = FineShift + TickShift;
   localparam int unsigned CounterShift = clog2(CountersPerWord);
   localparam int unsigned SkidDepth = 2;
   localparam int unsigned OccupancyBits = clog2(FifoDepth + SkidDepth + 1);
@@ -116,7 +118,7 @@ module bmb_ingress_lane
     for (int window = 0; window < 2; window++) begin
       s2_offset[window] = {1'b0, s2_time} - {1'b0, win_i.base[window]};
       s2_in_window[window] = win_i.win_valid[window]
-                           && (s2_offset[window][TimeBits:FineShift] == '0);
+                           && (s2_offset[window][TimeBits:WindowShift] == '0);
     end
   end
 
@@ -144,8 +146,8 @@ module bmb_ingress_lane
       s3_bin       <= s2_time[TimeBits-1-:CoarseShift];
       s3_check     <= s2_check;
       s3_in_window <= s2_in_window;
-      s3_offset[0] <= s2_offset[0][FineShift-1:0];
-      s3_offset[1] <= s2_offset[1][FineShift-1:0];
+      s3_offset[0] <= s2_offset[0][WindowShift-1:TickShift];
+      s3_offset[1] <= s2_offset[1][WindowShift-1:TickShift];
       s3_tag       <= win_i.tag;
     end
   end
