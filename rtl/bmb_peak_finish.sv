@@ -46,10 +46,10 @@ module bmb_peak_finish
   localparam int unsigned RangeTicks = 1 << TimeBits;
   localparam int unsigned BinTicks = RangeTicks / Bins;
   localparam int unsigned BinTickShift = clog2(BinTicks);
-  localparam int unsigned FineBins = Cfg.FineBins;
-  localparam int unsigned BaseMax = RangeTicks - FineBins;
+  localparam int unsigned WindowTicks = fine_window_ticks(Cfg);
+  localparam int unsigned BaseMax = RangeTicks - WindowTicks;
   localparam int unsigned RawBits = TimeBits + 2;
-  localparam int BaseOffset = int'(BinTicks / 2) - int'(FineBins / 2);
+  localparam int BaseOffset = int'(BinTicks / 2) - int'(WindowTicks / 2);
 
   // Steps
   localparam int unsigned StepEdgeFirst = 0;
@@ -328,18 +328,18 @@ module bmb_peak_finish
     window1_lower = base_q[1] < base_q[0];
     base_gap      = window1_lower ? base_q[0] - base_q[1] : base_q[1] - base_q[0];
     abut_base_d   = base_q;
-    if (base_gap < TimeBits'(FineBins)) begin
+    if (base_gap < TimeBits'(WindowTicks)) begin
       if (|clamp_low_q) begin
         if (window1_lower) begin
-          abut_base_d[0] = base_q[1] + TimeBits'(FineBins);
+          abut_base_d[0] = base_q[1] + TimeBits'(WindowTicks);
         end else begin
-          abut_base_d[1] = base_q[0] + TimeBits'(FineBins);
+          abut_base_d[1] = base_q[0] + TimeBits'(WindowTicks);
         end
       end else begin
         if (window1_lower) begin
-          abut_base_d[1] = base_q[0] - TimeBits'(FineBins);
+          abut_base_d[1] = base_q[0] - TimeBits'(WindowTicks);
         end else begin
-          abut_base_d[0] = base_q[1] - TimeBits'(FineBins);
+          abut_base_d[0] = base_q[1] - TimeBits'(WindowTicks);
         end
       end
     end
@@ -367,8 +367,8 @@ module bmb_peak_finish
   if ((1 << BinBits) != Bins || BinBits > 8) begin : gen_bins_check
     $error("coarse bins must be a power of two up to 256");
   end
-  if (2 * BinTicks < FineBins) begin : gen_overlap_check
-    $error("windows of maxima two bins apart could overlap without clamping");
+  if (!fine_geometry_ok(Cfg)) begin : gen_window_check
+    $error("a fine window must span exactly two coarse bins");
   end
 
   // Assertions
@@ -381,8 +381,8 @@ module bmb_peak_finish
                    done_o && win_valid_o[1] |-> win_valid_o[0]);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    done_o && (&win_valid_o)
-                   |-> (base_o[0] >= base_o[1] + TimeBits'(FineBins))
-                       || (base_o[1] >= base_o[0] + TimeBits'(FineBins)));
+                   |-> (base_o[0] >= base_o[1] + TimeBits'(WindowTicks))
+                       || (base_o[1] >= base_o[0] + TimeBits'(WindowTicks)));
   for (genvar k = 0; k < 2; k++) begin : gen_base_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      done_o |-> base_o[k] <= TimeBits'(BaseMax));
