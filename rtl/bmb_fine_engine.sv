@@ -67,7 +67,8 @@ module bmb_fine_engine
   localparam int unsigned WalkIndexMax = WalkEntries - 1;
   localparam int unsigned WalkIndexBits = $clog2(WalkEntries);
   localparam logic [MulBits-1:0] MmPerTick = MulBits'(1227950);
-  localparam logic [TimeQBits-1:0] BinCentre = TimeQBits'(128);
+  localparam int unsigned TickShift = $clog2(Cfg.FineBinTicks);
+  localparam logic [TimeQBits-1:0] BinCentre = TimeQBits'(128 * Cfg.FineBinTicks);
 
   typedef enum logic [4:0] {
     StIdle,
@@ -561,8 +562,9 @@ module bmb_fine_engine
         end
 
         StTime: begin
-          time_q <= {(TimeBits + 1)'(base_q[window_q]) + (TimeBits + 1)'(lo_q), FracBits'(0)}
-                  + TimeQBits'(quotient_q) + BinCentre;
+          time_q <= {(TimeBits + 1)'(base_q[window_q]) + ((TimeBits + 1)'(lo_q) << TickShift),
+                     FracBits'(0)}
+                  + (TimeQBits'(quotient_q) << TickShift) + BinCentre;
           intensity_q <= (ssum_q[SumBits-1:FracBits] > (SumBits - FracBits)'(IntensityMax))
                        ? IntensityBits'(IntensityMax) : IntensityBits'(ssum_q[SumBits-1:FracBits]);
           state_q <= StWalk;
@@ -666,6 +668,11 @@ module bmb_fine_engine
       ret_o[k].intensity = list_q[k].intensity;
       ret_o[k].confidence = list_q[k].confidence;
     end
+  end
+
+  // Build checks
+  if (Cfg.FineBinTicks != (1 << TickShift)) begin : gen_ticks_check
+    $error("Cfg.FineBinTicks must be a power of two");
   end
 
   // Assertions

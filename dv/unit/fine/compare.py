@@ -16,7 +16,7 @@ FRAME_WRAP = 1 << 12
 TIMESTAMP_WRAP = 1 << 16
 TIMESTAMP_STEP = 40503
 DEGRADED_PERIOD, DEGRADED_PHASE = 5, 3
-HEADER_FIELDS = 5 + 64
+HEADER_FIELDS = 5 + 64 + 1
 PIXEL_FIELDS = 9
 AMBIENT_FIELD = 1
 
@@ -49,7 +49,8 @@ def parse_params(header):
         "fine_k": header[2],
         "fine_scale": header[3],
         "fine_span": header[4],
-        "walk": list(header[5:]),
+        "walk": list(header[5:69]),
+        "fine_bin_ticks": header[69],
     }
 
 

@@ -7,9 +7,9 @@ import math
 import numpy as np
 
 BUILDS = {
-    "default": {"pixels": 128, "fine_bins": 128, "counter_bits": 12},
-    "small": {"pixels": 32, "fine_bins": 64, "counter_bits": 10},
-    "wide": {"pixels": 128, "fine_bins": 128, "counter_bits": 14},
+    "default": {"pixels": 128, "fine_bins": 128, "counter_bits": 12, "fine_bin_ticks": 1},
+    "small": {"pixels": 32, "fine_bins": 64, "counter_bits": 10, "fine_bin_ticks": 4},
+    "wide": {"pixels": 128, "fine_bins": 128, "counter_bits": 14, "fine_bin_ticks": 1},
 }
 
 WALK_ENTRIES = 64
@@ -39,6 +39,7 @@ class Generator:
     def __init__(self, build, rng):
         self.rng = rng
         self.bins = build["fine_bins"]
+        self.bin_ticks = build["fine_bin_ticks"]
         self.pixels = build["pixels"]
         self.count_max = (1 << build["counter_bits"]) - 1
         self.fine_k = int(rng.integers(40, 97))
@@ -65,7 +66,7 @@ class Generator:
         return int(counts * 256)
 
     def random_base(self):
-        return int(self.rng.integers(0, TIME_MAX - self.bins + 1))
+        return int(self.rng.integers(0, TIME_MAX - self.bins * self.bin_ticks + 1))
 
     def random_photons(self):
         return math.exp(self.rng.uniform(math.log(40.0), math.log(4000.0)))
@@ -168,7 +169,8 @@ def main():
     pixels = build["pixels"]
     count = pixels if args.directed else -(-args.count // pixels) * pixels
     with open(args.out, "w") as out:
-        out.write(" ".join(str(v) for v in generator.header + generator.walk) + "\n")
+        header = generator.header + generator.walk + [generator.bin_ticks]
+        out.write(" ".join(str(v) for v in header) + "\n")
         for index in range(count):
             pixel = index % pixels
             if args.directed:

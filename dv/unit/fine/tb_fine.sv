@@ -8,7 +8,7 @@ module tb_fine;
   localparam int unsigned Bins = Cfg.FineBins;
   localparam int unsigned WindowWords = Bins / CountersPerWord;
   localparam int unsigned FineWords = 2 * WindowWords;
-  localparam int unsigned HeaderFields = 5 + WalkEntries;
+  localparam int unsigned HeaderFields = 5 + WalkEntries + 1;
   localparam int unsigned PixelFields = 9;
   localparam int unsigned FrameBudget = 450000;
   localparam int unsigned WatchdogCycles = 2000000;
@@ -514,9 +514,11 @@ module tb_fine;
         $fatal(1, "case file: header is cut short");
       end
     end
-    if (header[0] != int'(Cfg.CounterBits) || header[1] != int'(Bins)) begin
-      $fatal(1, "case file is for %0d-bit counters and %0d bins, build %0d has %0d and %0d",
-             header[0], header[1], Build, Cfg.CounterBits, Bins);
+    if (header[0] != int'(Cfg.CounterBits) || header[1] != int'(Bins)
+        || header[HeaderFields-1] != int'(Cfg.FineBinTicks)) begin
+      $fatal(1, "case file: %0d-bit counters, %0d bins of %0d ticks, build %0d: %0d, %0d, %0d",
+             header[0], header[1], header[HeaderFields-1], Build, Cfg.CounterBits, Bins,
+             Cfg.FineBinTicks);
     end
 
     ctrl = '0;
