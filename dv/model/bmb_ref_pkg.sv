@@ -554,7 +554,7 @@ package bmb_ref_pkg;
       logic [TimeBits-1:0] time_bits = TimeBits'(time_tick);
       int coarse_shift = TimeBits - int'(clog2(cfg.CoarseBins));
       int fine_bins = int'(cfg.FineBins);
-      int window_ticks = int'(ref_window_ticks(cfg));
+      int window_width = int'(ref_window_ticks(cfg));
       int bin_ticks = int'(ref_fine_bin_ticks(cfg));
       half = 0;
       word = 0;
@@ -575,7 +575,7 @@ package bmb_ref_pkg;
       for (int k = 0; k < 2; k++) begin
         int base = int'(entry.base[k]);
         if (entry.win_valid[k] && entry.tag == tag && time_tick >= base &&
-            time_tick < base + window_ticks) begin
+            time_tick < base + window_width) begin
           int bin = (time_tick - base) / bin_ticks;
           half = 1;
           word = k * (fine_bins / CountersPerWord) + (bin >> 2);
