@@ -794,6 +794,14 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        step apart, worst 0.541 mm against the moved model; the other 176 share every
        decision with the unmoved model, worst 0.544 mm against it
      - within 2 mm
+   * - ``test-top-step``
+     - 256 records of two frames (0.25-tick steps), every one with a return within
+       2.157 ticks of its target and a mean error of 0.065 tick over the 235 targets at
+       least 8 ticks from the range ends; every record within 0.546 mm of the
+       double-precision model, 92 of them only on the retry with the background moved by
+       one step (all for a confidence one step apart, worst 0.538 mm against the moved
+       model)
+     - within 2 mm
    * - ``test-top-registers``
      - event to ``irq_o`` 5 cycles, IRQ_VECTOR setup phase to ``irq_o`` low 2 cycles; 56
        PSLVERR cases (59 in ``test-top-small-registers``) and 13 writes at a limit; on a full
