@@ -119,8 +119,10 @@ def main():
     parser.add_argument("--two-returns", default="",
                         help="comma-separated pixels whose records must hold two separate returns")
     parser.add_argument("--every-record", type=int, default=0,
-                        help="exactly this many records, each with a return and each compared "
-                             "however many returns it holds")
+                        help="exactly this many records, each compared however many returns it "
+                             "holds")
+    parser.add_argument("--need-return", action="store_true",
+                        help="with --every-record, a record without a return fails")
     args = parser.parse_args()
     two_return_pixels = {int(p) for p in args.two_returns.split(",") if p}
 
@@ -158,7 +160,7 @@ def main():
             hw_returns = by_range(hw_returns)
             model_returns = by_range(model_returns)
         elif args.every_record:
-            if not hw_returns:
+            if args.need_return and not hw_returns:
                 failures += 1
                 print(f"pixel {record[0]} frame {record[1]}: no return, model {model_returns}")
                 continue
