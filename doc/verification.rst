@@ -863,21 +863,22 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        ``SHOTS_LOST`` 1 and ``DEGRADED_FRAMES`` 1
      -
    * - ``test-top-small-corners``, ``test-top-wide-corners``
-     - small: edge targets at ticks 52 and 16,340 each with a return within 8 ticks, both
-       close pairs as specified, the retroreflector pixel with 10-bit counters clipped
-       426,664 increments in the coarse half and 158,024 in the fine half, ``LOSS``
-       584,688, no drop, 96 records exact. Wide: 14-bit counters, 375,169 and 109,940
+     - small: edge targets at ticks 20 and 16,372 (coarse bins 0 and 127) each with a
+       return within 8 ticks, both close pairs as specified, the retroreflector pixel with
+       10-bit counters clipped 426,628 increments in the coarse half and 158,021 in the fine
+       half, ``LOSS`` 584,649, no drop, 96 records exact. Wide: 14-bit counters, 375,169 and 109,940
        clipped, ``LOSS`` 485,109, no drop, 384 records exact. The default build clips
        412,063 and 146,736 (``LOSS`` 558,799)
      - two returns above the span, one merged below it, invariant exact
    * - ``test-top-small-two_bin``, ``test-top-wide-two_bin``
-     - small: windows at 12832/13088, 32/288 and 16032/16288 (bins 125 and 127), none
-       clamped, every range within 8 mm of its target, the 6 two-return records within
-       0.531 mm of the model, 64 records compared. Wide: the default build's windows, the 6
+     - small: windows at 12736/12992, 0/256 and 15872/16128 (bins 125 and 127), so both
+       edge pairs abut, every range within 25 mm of its target, the 6 two-return records
+       within 0.495 mm of the model, all 64 records compared (one background pixel with two
+       stray returns in both block and model). Wide: the default build's windows, the 6
        two-return records within 0.468 mm, 255 records compared
      - two returns, range within 2 mm
    * - ``test-top-small-clip_fine``, ``test-top-wide-clip_fine``
-     - pixel 9, 2,844,000 accepted in both. Small (tick 4289, fine bin 33 of 64): 2,046
+     - pixel 9, 2,844,000 accepted in both. Small (tick 4289, fine bin 32 of 64): 2,046
        counts, ``LOSS`` 2,841,954, 142,977 clipped in the coarse phase and 2,698,977 in the
        fine phase. Wide: 32,766 counts, ``LOSS`` 2,811,234, 127,617 and 2,683,617 clipped.
        No drop
@@ -888,9 +889,17 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        window, the log exact, ``ECC_UNCORRECTABLE`` 3
      - as specified
    * - ``test-top-small-model``, ``test-top-wide-model``
-     - small: 166 single-target pixels of six frames, worst range error 0.540 mm, 27 only
-       on the retry. Wide: 289 pixels, worst 0.550 mm, 115 only on the retry. Every retry
+     - small: 108 single-target pixels of six frames, worst range error 0.721 mm, none only
+       on the retry (the 256-tick windows catch more stray counts, so fewer pixels have a
+       single return than the 166 of the 64-tick windows). Wide: 289 pixels, worst 0.550 mm, 115 only on the retry. Every retry
        was for a confidence one step apart
+     - within 2 mm
+   * - ``test-top-small-step``, ``test-top-wide-step``
+     - small: 160 records of five frames (0.8-tick steps), every one with a return within
+       2.508 ticks of its target, mean error -0.060 tick over 153 inner targets, every
+       record within 0.734 mm of the model (2 only on the retry). Wide: 256 records, worst
+       1.958 ticks from the target, mean error 0.059 tick over 235, within 0.546 mm of the
+       model (83 only on the retry)
      - within 2 mm
    * - ``test-top-small-inject_single``, ``test-top-wide-inject_single``
      - small: 156 flips (2 columns of 39 bits, coarse and fine half, six frames), 152 in the
@@ -1168,6 +1177,9 @@ on eight cores, so the times below are about twice those of an idle core.
    * - ``throughput``
      - 279 s (5.30 million cycles)
      - 710 s (5.31 million cycles)
+   * - ``step``
+     - 92 s (597,683 cycles, beside a compile)
+     - 19 s
 
 Because of these tests the small and wide builds are now compiled with ``-O1`` like the
 default build. Compiled with ``-O0``, the small build's throughput test with 40-shot coarse
