@@ -292,12 +292,12 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        ``clip_fine``, ``ecc_mid_search``, ``model``, ``inject_single``, ``inject_double`` and
        ``throughput``
      - The default build's test of that name in the small build (32 pixels, 128 coarse bins,
-       64 fine bins, 10-bit counters) and the wide build (14-bit counters). Pixels, bins,
-       words and macro columns come from the build configuration. In the small build a fine
-       window covers only the middle half of its coarse bin and is never clamped, so the
-       edge targets of ``corners`` sit 20 ticks inside the first window and 12 ticks inside
-       the last (ticks 52 and 16,340), the close pairs and the clipped bin of ``clip_fine``
-       keep their places within the window, and the windows of ``two_bin`` do not abut. The
+       64 fine bins of 4 ticks, 10-bit counters) and the wide build (14-bit counters).
+       Pixels, bins, words and macro columns come from the build configuration. The edge
+       targets of ``corners`` sit at the same ticks in every build, the close pairs of
+       ``corners`` are spaced in fine bins, and the clipped bin of ``clip_fine`` is the
+       first bin past the middle of its window. The small build's windows span two of its
+       128-tick coarse bins, so those of ``two_bin`` abut at both ends of the range. The
        campaigns take one fault per pixel and frame, so the small build's single-bit
        campaign needs three frames per half and its double-bit campaign 44 frames with every
        pixel faulted. ``test-top-small-model`` runs six frames so that at least 100
@@ -313,10 +313,11 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
      - One frame of 128 pixels, then ``TURNAROUND``
      - at most 16,384 cycles
    * - ``test-top-corners``
-     - Returns in the first and last coarse bin, two targets 12 ticks apart and two 3 ticks
-       apart in one coarse bin, a saturated retroreflector bin on top of the scene with the
-       invariant exact and clips in both halves. The pulse is one tick wide here, so each
-       target fills exactly one fine bin and the pairs are the cases named.
+     - Returns in the first and last coarse bin of the range (ticks 20 and 16,372), two
+       targets 12 fine bins apart and two 3 fine bins apart in one coarse bin, a saturated
+       retroreflector bin on top of the scene with the invariant exact and clips in both
+       halves. The pulse is one tick wide here, so each target fills exactly one fine bin
+       and the pairs are the cases named. Every record is compared with the reference model
      - two returns above the span, one merged below it
    * - ``test-top-two_bin``
      - Two strong targets in the centres of coarse bins 100 and 102 (804 and 820 ns) of
@@ -330,6 +331,17 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
      - Three frames of single targets on every pixel with random walk and offset tables,
        against the double-precision model
      - range within 2 mm
+   * - ``test-top-step``, ``test-top-small-step``, ``test-top-wide-step``
+     - One target per pixel, stepped across a coarse bin over the pixels and frames in
+       steps of a coarse bin over the number of records (0.25 tick in two frames of 128
+       pixels, 0.8 tick in five frames of 32 in the small build). Every third step lies in
+       the first coarse bin of the range and every third in the last, the others in inner
+       bins. The pulse is Gaussian (2.4 ticks) with no dead time, ``FINE_SPAN`` covers
+       8 ticks to either side, and walk and offsets are zero. Every record must hold a
+       return within 4 ticks of its target and match the double-precision model, whatever
+       the number of its returns, and the mean error over the targets at least 8 ticks
+       from the ends of the range must be within a quarter tick
+     - range within 2 mm in every build
    * - ``test-top-registers``
      - Every register and table at its reset value (the error log words NO-SNAPSHOT, then
        zero from the snapshot of the empty log), 56 PSLVERR cases with the unchanged value
@@ -782,6 +794,14 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        step apart, worst 0.541 mm against the moved model; the other 176 share every
        decision with the unmoved model, worst 0.544 mm against it
      - within 2 mm
+   * - ``test-top-step``
+     - 256 records of two frames (0.25-tick steps), every one with a return within
+       2.157 ticks of its target and a mean error of 0.065 tick over the 235 targets at
+       least 8 ticks from the range ends; every record within 0.546 mm of the
+       double-precision model, 92 of them only on the retry with the background moved by
+       one step (all for a confidence one step apart, worst 0.538 mm against the moved
+       model)
+     - within 2 mm
    * - ``test-top-registers``
      - event to ``irq_o`` 5 cycles, IRQ_VECTOR setup phase to ``irq_o`` low 2 cycles; 56
        PSLVERR cases (59 in ``test-top-small-registers``) and 13 writes at a limit; on a full
@@ -843,21 +863,22 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        ``SHOTS_LOST`` 1 and ``DEGRADED_FRAMES`` 1
      -
    * - ``test-top-small-corners``, ``test-top-wide-corners``
-     - small: edge targets at ticks 52 and 16,340 each with a return within 8 ticks, both
-       close pairs as specified, the retroreflector pixel with 10-bit counters clipped
-       426,664 increments in the coarse half and 158,024 in the fine half, ``LOSS``
-       584,688, no drop, 96 records exact. Wide: 14-bit counters, 375,169 and 109,940
+     - small: edge targets at ticks 20 and 16,372 (coarse bins 0 and 127) each with a
+       return within 8 ticks, both close pairs as specified, the retroreflector pixel with
+       10-bit counters clipped 426,628 increments in the coarse half and 158,021 in the fine
+       half, ``LOSS`` 584,649, no drop, 96 records exact. Wide: 14-bit counters, 375,169 and 109,940
        clipped, ``LOSS`` 485,109, no drop, 384 records exact. The default build clips
        412,063 and 146,736 (``LOSS`` 558,799)
      - two returns above the span, one merged below it, invariant exact
    * - ``test-top-small-two_bin``, ``test-top-wide-two_bin``
-     - small: windows at 12832/13088, 32/288 and 16032/16288 (bins 125 and 127), none
-       clamped, every range within 8 mm of its target, the 6 two-return records within
-       0.531 mm of the model, 64 records compared. Wide: the default build's windows, the 6
+     - small: windows at 12736/12992, 0/256 and 15872/16128 (bins 125 and 127), so both
+       edge pairs abut, every range within 25 mm of its target, the 6 two-return records
+       within 0.495 mm of the model, all 64 records compared (one background pixel with two
+       stray returns in both block and model). Wide: the default build's windows, the 6
        two-return records within 0.468 mm, 255 records compared
      - two returns, range within 2 mm
    * - ``test-top-small-clip_fine``, ``test-top-wide-clip_fine``
-     - pixel 9, 2,844,000 accepted in both. Small (tick 4289, fine bin 33 of 64): 2,046
+     - pixel 9, 2,844,000 accepted in both. Small (tick 4289, fine bin 32 of 64): 2,046
        counts, ``LOSS`` 2,841,954, 142,977 clipped in the coarse phase and 2,698,977 in the
        fine phase. Wide: 32,766 counts, ``LOSS`` 2,811,234, 127,617 and 2,683,617 clipped.
        No drop
@@ -868,9 +889,17 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        window, the log exact, ``ECC_UNCORRECTABLE`` 3
      - as specified
    * - ``test-top-small-model``, ``test-top-wide-model``
-     - small: 166 single-target pixels of six frames, worst range error 0.540 mm, 27 only
-       on the retry. Wide: 289 pixels, worst 0.550 mm, 115 only on the retry. Every retry
+     - small: 108 single-target pixels of six frames, worst range error 0.721 mm, none only
+       on the retry (the 256-tick windows catch more stray counts, so fewer pixels have a
+       single return than the 166 of the 64-tick windows). Wide: 289 pixels, worst 0.550 mm, 115 only on the retry. Every retry
        was for a confidence one step apart
+     - within 2 mm
+   * - ``test-top-small-step``, ``test-top-wide-step``
+     - small: 160 records of five frames (0.8-tick steps), every one with a return within
+       2.508 ticks of its target, mean error -0.060 tick over 153 inner targets, every
+       record within 0.734 mm of the model (2 only on the retry). Wide: 256 records, worst
+       1.958 ticks from the target, mean error 0.059 tick over 235, within 0.546 mm of the
+       model (83 only on the retry)
      - within 2 mm
    * - ``test-top-small-inject_single``, ``test-top-wide-inject_single``
      - small: 156 flips (2 columns of 39 bits, coarse and fine half, six frames), 152 in the
@@ -1148,6 +1177,9 @@ on eight cores, so the times below are about twice those of an idle core.
    * - ``throughput``
      - 279 s (5.30 million cycles)
      - 710 s (5.31 million cycles)
+   * - ``step``
+     - 92 s (597,683 cycles, beside a compile)
+     - 19 s
 
 Because of these tests the small and wide builds are now compiled with ``-O1`` like the
 default build. Compiled with ``-O0``, the small build's throughput test with 40-shot coarse
@@ -1358,11 +1390,6 @@ the top level. The ECC campaign judges the error log by its first event only, be
 frame holds one fault per pixel. The testbench does not judge the exact cycle at
 which the marker timeout ends the phase, only that events are rejected from 16 cycles after
 it on.
-
-In the small build a fine window of 64 ticks covers only the middle half of its 128-tick
-coarse bin (:doc:`peak`, Window bases), so the small build's tests place their targets
-inside the windows. A return in the outer quarters of a coarse bin, or below tick 32 or
-above tick 16,351, is not tested in that build.
 
 Three of the newer tests reach their case in a way worth knowing. The scan never pauses
 inside a pixel during the peak search, because the gap has no traffic on the banks, so
