@@ -196,14 +196,17 @@ def make_cmd(args, target, cores, only=()):
     # Verilator joins the generated files into one per compile job, and a joined file holding
     # the mutated code misses the cache whole, so the rows with ccache keep every file apart
     if args.ccache:
-        cmd.append(f"VERILATOR={args.verilator} --output-groups {args.groups}")
+        cmd += [f"VERILATOR={args.verilator} --output-groups {args.groups}",
+                f"TB_TOP_JOIN={args.groups}"]
     if only:
         cmd.append("TB_TOP_ONLY=" + " ".join(only))
     return cmd
 
 
 def top_tests(targets):
-    """Names in run_test of the top-level targets, so a row compiles only its own tests."""
+    """Names in run_test of the top-level targets. Every top-level row compiles the tests of
+    all top-level targets in the table, so that the rows build the same simulator apart from
+    the mutated code and share its objects through ccache."""
     names = set()
     for target in targets:
         if target.startswith("test-top-"):
@@ -224,7 +227,24 @@ class Outcome:
         self.note = note
 
 
-def run_row(args, row, baseline_ok, builds, cores, built):
+def share_key(row):
+    """Rows with the same key compile the same simulators apart from their mutation."""
+    keys = set()
+    for target in row["targets"]:
+        if target.startswith("test-top-small-"):
+            keys.add("top-1")
+        elif target.startswith("test-top-wide-"):
+            keys.add("top-2")
+        elif target.startswith("test-top-"):
+            keys.add("top-0")
+        else:
+            keys.add(target)
+    return " ".join(sorted(keys))
+
+
+def run_row(args, row, baseline_ok, builds, cores, built, only):
+    if not any(target.startswith("test-top-") for target in row["targets"]):
+        only = ()
     folder = os.path.abspath(os.path.join(args.build, row["id"]))
     os.makedirs(folder, exist_ok=True)
     env = ccache_env(args)
@@ -243,7 +263,6 @@ def run_row(args, row, baseline_ok, builds, cores, built):
         start = time.monotonic()
         if slang_check(args, copy, log) != 0:
             return Outcome(row, "build-error", time.monotonic() - start, note="slang")
-        only = top_tests(row["targets"])
         for name in sorted({builds[t] for t in row["targets"] if builds[t]}):
             code = run_cmd(make_cmd(args, name, cores, only), log, args.timeout, tree, env)
             if code is None:
@@ -329,9 +348,9 @@ def free_megabytes():
 
 
 class RowQueue:
-    """Hands out the rows in order. With ccache, a row waits until a row of its target has
-    been built, so that it finds that build's objects in the cache, and the rows of other
-    targets go ahead meanwhile."""
+    """Hands out the rows in order. With ccache, a row waits until a row that compiles the
+    same simulators (share_key) has been built, so that it finds that build's objects in the
+    cache, and the other rows go ahead meanwhile."""
 
     def __init__(self, rows, shared):
         self.pending = list(rows)
@@ -344,7 +363,7 @@ class RowQueue:
         with self.ready:
             while self.pending:
                 for row in self.pending:
-                    key = row["target"]
+                    key = share_key(row)
                     if not self.shared or key in self.built or key not in self.started:
                         self.pending.remove(row)
                         self.started.add(key)
@@ -354,7 +373,7 @@ class RowQueue:
 
     def mark_built(self, row):
         with self.ready:
-            self.built.add(row["target"])
+            self.built.add(share_key(row))
             self.ready.notify_all()
 
 
@@ -463,6 +482,7 @@ def main():
     run_start = time.monotonic()
 
     rows = read_table(args.table)
+    only = top_tests({t for row in rows for t in row["targets"]})
     if args.ids:
         wanted = {i for item in args.ids for i in item.split(",") if i}
         missing = sorted(wanted - {row["id"] for row in rows})
@@ -511,7 +531,8 @@ def main():
         while (row := queue.take()) is not None:
             gate.enter()
             try:
-                out = run_row(args, row, baseline_ok, builds, cores_per_row, queue.mark_built)
+                out = run_row(args, row, baseline_ok, builds, cores_per_row, queue.mark_built,
+                              only)
             finally:
                 gate.leave()
                 queue.mark_built(row)
