@@ -1664,19 +1664,22 @@ already fails cannot make its rows look killed. A test that passed in ``make tes
 same sources needs nothing more. ``make test`` writes its verdicts to
 ``build/logs/results.tsv`` with a hash of ``rtl/``, ``dv/`` and ``sw/``, and the runner trusts
 only a file whose hash matches the sources it mutates and only a plain pass, never a known
-failure. Note that ``make test`` compiles the default build with ``-O1`` and a mutation run
-with ``-O0``, which changes the C++ optimization and nothing in the model. Every other test
+failure. Note that ``make test`` compiles the evaluation code of the default build with
+``-O1`` and a mutation run compiles all of it with ``-O0``, which changes the C++
+optimization and nothing in the model. Every other test
 runs once on an unmutated copy, all of them sharing one build folder. This happens before
 the rows, or after them when the rows run beside ``make test`` (``MUTANT_WAIT``, described
 under Continuous integration). Either way no row is counted before the baselines of its
 tests are known, and a row whose test fails unmutated gets the verdict ``baseline``. A
 mutation run passes ``MUTANT=1``, which compiles the top-level simulator without
 C++ optimization, and empties ``TB_TOP_KNOWN_FAIL``, so no known failure hides a kill. A
-row also passes ``TB_TOP_ONLY`` with the names of its own top-level tests, so its simulator
-has a process for those tests alone and Verilator drops the tasks of every other test. A
-row compiled with every test took over 900 s on one core once the host injection tests were
-in, and the runner stopped every top-level row at its time-out. The baselines compile every
-test. The unit testbenches keep their optimization. Compiled without it, the accumulator's three
+top-level row also passes ``TB_TOP_ONLY`` with the tests of every top-level target in the
+table (seven today), so its simulator has processes for those tests alone and Verilator
+drops the tasks of every other test. A row compiled with every test took over 900 s on one
+core once the host injection tests were in, and the runner stopped every top-level row at
+its time-out. All top-level rows name the same tests, so they compile the same simulator
+apart from the mutated line and share the rest through ccache (below). The baselines compile
+every test. The unit testbenches keep their optimization. Compiled without it, the accumulator's three
 builds took 152 s instead of 250 s on one core, but one run of its testbench then took
 126 s, and ``test-accum`` makes four runs.
 
@@ -1695,11 +1698,13 @@ taking the longest killed or surviving row of each target.
 
 When ccache is installed, the rows compile through it (Verilator's ``OBJCACHE``), with the
 cache in ``MUTANT_CCACHE`` (default ``build/ccache``). They also pass ``--output-groups 0`` to
-Verilator, which then compiles every generated file on its own instead of joining them into
-one file per compile job, because a joined file that holds the mutated code misses the cache
-as a whole. Only the first row of each target starts at once. The other rows of that target
-wait until it is built and find its objects in the cache, and rows of other targets go
-ahead meanwhile. Without ccache the rows compile as before, joined files included.
+Verilator and ``TB_TOP_JOIN=0`` to the top-level build, so every generated file is compiled
+on its own instead of joined into one file per compile job, because a joined file that holds
+the mutated code misses the cache as a whole. Only the first row of each simulator starts at
+once, which today means one top-level row, one accumulator row and one fine estimator row.
+The other rows wait until that simulator is built and find its objects in the cache, and
+rows of the other simulators go ahead meanwhile. Without ccache the rows compile as before,
+joined files included.
 
 A row starts only while the available memory, less 1.5 GB for every row started within the
 last minute, stays above 4 GB (``--reserve-mb`` and ``--row-mb`` of ``run_mutants.py``). When
@@ -2161,6 +2166,150 @@ CPU time in all. The accumulator's rows were not measured. Other group counts, s
 A row compiled with ``-O1`` was tried once and also stopped at its time-out, so that
 comparison is open too.
 
+Optimization by file class
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator's makefile puts its own optimization flag first on every GCC line (``OPT_FAST``,
+``-Os``, for the evaluation code, ``OPT_SLOW``, empty, for code that runs once, and
+``OPT_GLOBAL``, ``-Os``, for its runtime library). The ``-CFLAGS -O1`` that the top-level
+builds used to pass came later on the same line, so it won, and every file was compiled with
+``-O1``, the constructors and the coverage table included. No ``-g`` or other costly flag is
+passed.
+
+The generated C++ of the default build with coverage is 68 MB. The processes of the
+testbench top, that is every test with the tasks it calls inlined into it, are 49 MB of
+that, the evaluation of the design and of the bound testbench modules 15 MB, and the
+classes, constructors and coverage table the rest. So the tests, not the design, set the
+compile time. We measured every compile command of ``make build-top-0 NPROC=2`` with
+``/usr/bin/time`` through Verilator's ``OBJCACHE`` hook, on the development machine at load
+averages of 10 to 16 on its eight cores. The wall times are long for that reason, so we
+compare CPU times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Joined file (``-O1``)
+     - Contents
+     - CPU, coverage
+     - CPU, no coverage
+   * - ``Vbmb_tb_top_vm_classes_0.cpp``
+     - 29 MB of test processes
+     - 863 s
+     - 836 s
+   * - ``Vbmb_tb_top_vm_classes_1.cpp``
+     - 20 MB of test processes, 11 MB of evaluation
+     - 496 s
+     - 510 s
+   * - ``Vbmb_tb_top_vm_classes_Slow_0.cpp``
+     - constructors, code that runs once
+     - 155 s
+     - 131 s
+   * - ``Vbmb_tb_top_vm_classes_Slow_1.cpp``
+     - the same, and with coverage the 2 MB coverage table
+     - 158 s
+     - 8 s
+   * - two precompiled headers, runtime library
+     -
+     - 58 s
+     - 48 s
+   * - whole build, Verilator included
+     -
+     - 1,787 s
+     - 1,589 s
+
+Coverage thus cost 198 s of CPU time in the compile, nearly all of it GCC optimizing the
+coverage table. Compiled by hand with the build's flags and precompiled header, one file of test
+processes (2.2 MB) took GCC 31.6 s of CPU time with ``-O1``, 14.3 s with ``-Og`` and 7.5 s
+with ``-O0``, and one evaluation file (270 KB) 3.2 s with ``-O1``, 5.6 s with ``-O2`` and
+1.8 s with ``-O0``.
+
+So the build now sorts the files into two classes (``dv/tb/Makefile.inc``). Verilator only
+writes the C++, every file on its own (``--output-groups 0``). Every file that defines a
+process of the testbench top goes into the slow class, with the constructors and the
+coverage table, and is compiled with ``-O0`` (``TB_TOP_OPT_SLOW``). The evaluation, the
+testbench classes, the reference model and the runtime library stay in the fast class with
+``-O1`` (``TB_TOP_OPT_FAST_<build>``). Each class is joined into ``TB_TOP_JOIN`` files
+(default ``NPROC``) of about equal size, and Verilator's own makefile compiles them. A
+mutation row passes ``TB_TOP_JOIN=0`` and keeps every file apart for ccache.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Target
+     - Before
+     - After
+   * - ``make build-top-0 NPROC=2 COVERAGE=1``
+     - 1,787 s CPU, 2,071 s wall, 2,712 MB
+     - 471 s CPU, 303 s wall, 2,191 MB
+   * - ``make test-top-inject_double COVERAGE=1``
+     - 194 s CPU
+     - 204 s CPU
+   * - ``make test-top-smoke COVERAGE=1``
+     - 38.1 s CPU
+     - 40.9 s CPU
+   * - ``make test-top-inject_double COVERAGE=0``
+     - 143 s CPU
+     - not measured
+   * - the same with ``+verilator+noassert``
+     - 106 s CPU
+     - not measured
+
+The memory figure is the largest process. The tests run 5 to 7% slower with their processes
+unoptimized (the two ``test-top-smoke`` runs were side by side, the others at different
+times). Both tests printed the same ``TEST``, ``FIGURE``, ``COVER`` and ``PASS`` lines from
+either simulator. Compiled with ``-Og``, the test processes would cost about twice the
+GCC time of ``-O0``, and an ``-O2`` evaluation added 90 s of CPU time to the build with no
+faster test (277 s against 262 s, in a build that still had the assertion sampling in the
+slow class), so both stay out. The same run also splits the test's own cost: of its 194 s,
+51 s are coverage counting (against the simulator compiled with ``COVERAGE=0``), and
+switching the design's assertions off at run time saved another 38 s.
+
+Mutation rows
+~~~~~~~~~~~~~
+
+Of the 33 rows, 18 are top-level rows on seven targets, eight are accumulator rows (three
+builds each) and seven fine estimator rows. We measured rows on one core with
+``dv/mutants/run_mutants.py --cores 1 --jobs 1 --no-baseline --ids <rows>``, one after the
+other, with an empty cache, first on the version before this change and then on this one.
+The times are wall times on the loaded machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - Arrangement
+     - Row
+     - Build
+     - Test
+   * - own tests per row
+     - M0010, cold
+     - 446 s
+     - 196 s (survives)
+   * - own tests per row
+     - M0011
+     - 52 s
+     - killed at once
+   * - tests of every target
+     - M0010, cold
+     - 413 s
+     - 158 s (survives)
+   * - tests of every target
+     - M0011
+     - 43 s
+     - killed at once
+   * - tests of every target
+     - M0024 (``test-top-registers``)
+     - 39 s
+     - 1 s, killed
+
+Before, the two smoke rows took 438 s of CPU time in all, and after, the three rows 515 s.
+Before, a row of a new target compiled cold, as M0010 did. Now every top-level row builds
+the same simulator apart from its mutated line (Mutation testing), so after the first one a
+row of any target compiles in about 40 s. With seven top-level targets that saves six cold
+builds of a run. A whole ``make mutants`` run was not measured in this arrangement.
+
 Run time of CI
 ~~~~~~~~~~~~~~
 
@@ -2211,6 +2360,12 @@ failed on a fault of their runner that is now fixed. Moved behind the tests, ``m
 took 188 s and ``make mutant-proofs`` proved both rows (238 s and 159 s) on their own. So
 the test stage is the critical path, and at about 4,800 s of compiles and 8,900 s of tests
 it alone needs more than half an hour of eight cores.
+
+That run came before the build sorted its files by class (Optimization by file class) and
+before the top-level mutation rows shared one simulator (Mutation rows), and neither change
+has been through ``.ci/run`` yet. If the small and wide builds gain as the default build did
+(they were not measured), the three top-level compiles take about 1,400 s of CPU time
+instead of about 5,400 s, against 5 to 7% more for the top-level tests.
 
 The ``-Wall`` pass waives SYNCASYNCNET, because every assertion's ``disable iff (!rst_ni)``
 reads the reset synchronously. The reset-use pass (``lint-reset-<build>``) defines
