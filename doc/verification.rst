@@ -1664,15 +1664,13 @@ already fails cannot make its rows look killed. A test that passed in ``make tes
 same sources needs nothing more. ``make test`` writes its verdicts to
 ``build/logs/results.tsv`` with a hash of ``rtl/``, ``dv/`` and ``sw/``, and the runner trusts
 only a file whose hash matches the sources it mutates and only a plain pass, never a known
-failure. Note that ``make test`` compiles the evaluation code of the default build with
-``-O1`` and a mutation run compiles all of it with ``-O0``, which changes the C++
-optimization and nothing in the model. Every other test
+failure. A mutation run compiles with the same C++ optimization as ``make test``. Every other test
 runs once on an unmutated copy, all of them sharing one build folder. This happens before
 the rows, or after them when the rows run beside ``make test`` (``MUTANT_WAIT``, described
 under Continuous integration). Either way no row is counted before the baselines of its
 tests are known, and a row whose test fails unmutated gets the verdict ``baseline``. A
-mutation run passes ``MUTANT=1``, which compiles the top-level simulator without
-C++ optimization, and empties ``TB_TOP_KNOWN_FAIL``, so no known failure hides a kill. A
+mutation run passes ``MUTANT=1``, which compiles the simulators without coverage, and empties
+``TB_TOP_KNOWN_FAIL``, so no known failure hides a kill. A
 top-level row also passes ``TB_TOP_ONLY`` with the tests of every top-level target in the
 table (seven today), so its simulator has processes for those tests alone and Verilator
 drops the tasks of every other test. A row compiled with every test took over 900 s on one
@@ -1906,7 +1904,8 @@ Run time
 The same run took 732 s of wall time and 5,499 s of CPU time, eight rows at a time with one
 core each, and its largest process took 2,603 MB. A top-level row costs one compile of
 about 120 to 170 s on one core without C++ optimization and one test, which runs four to
-nine times slower than with optimization. ``test-top-reset_first``, with all 128 power-up
+nine times slower than with optimization. These figures predate the present flags and the
+shared simulator of the top-level rows (Continuous integration, Mutation rows). ``test-top-reset_first``, with all 128 power-up
 runs, and ``test-top-ring_wrap`` are the longest targets at 150 to 200 s. Kills often come
 in the first second, through an assertion. An accumulator row costs about 165 s of compile
 and a fine estimator row about 60 s, plus the test.
@@ -2303,12 +2302,32 @@ The times are wall times on the loaded machine.
      - M0024 (``test-top-registers``)
      - 39 s
      - 1 s, killed
+   * - the same, evaluation at ``-O1``
+     - M0010, cold
+     - 484 s
+     - 25 s (survives)
+   * - the same, evaluation at ``-O1``
+     - M0011
+     - 44 s
+     - killed at once
+   * - the same, evaluation at ``-O1``
+     - M0024
+     - 42 s
+     - killed at once
 
 Before, the two smoke rows took 438 s of CPU time in all, and after, the three rows 515 s.
 Before, a row of a new target compiled cold, as M0010 did. Now every top-level row builds
 the same simulator apart from its mutated line (Mutation testing), so after the first one a
 row of any target compiles in about 40 s. With seven top-level targets that saves six cold
-builds of a run. A whole ``make mutants`` run was not measured in this arrangement.
+builds of a run.
+
+Up to here the rows were compiled without C++ optimization, as ``MUTANT=1`` did then. The
+same three rows with the flags of ``make test`` (evaluation at ``-O1``, processes at
+``-O0``), run as above with ``--make "make TB_TOP_OPT_FAST_0=-O1"``, took 475 s of CPU time in
+all. The cold build took 484 s against 413 s, the other two 44 s and 42 s, and the test of
+the surviving M0010 25 s against 158 s, with the same verdicts. So a mutation run now keeps
+the flags of ``make test``, and a row that survives or is caught late runs its test about six
+times faster. A whole ``make mutants`` run was not measured in this arrangement.
 
 Run time of CI
 ~~~~~~~~~~~~~~
