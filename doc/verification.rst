@@ -1662,24 +1662,24 @@ several tests, separated by spaces, when it needs all of them to be caught. No r
 today. Every test named in the table must pass on the unmutated design, so a test that
 already fails cannot make its rows look killed. A test that passed in ``make test`` on the
 same sources needs nothing more. ``make test`` writes its verdicts to
-``build/logs/results.tsv`` with a hash of ``rtl/``, ``dv/`` and ``sw/``, and the runner trusts
-only a file whose hash matches the sources it mutates and only a plain pass, never a known
-failure. A mutation run compiles with the same C++ optimization as ``make test``. Every other test
-runs once on an unmutated copy, all of them sharing one build folder. This happens before
-the rows, or after them when the rows run beside ``make test`` (``MUTANT_WAIT``, described
-under Continuous integration). Either way no row is counted before the baselines of its
-tests are known, and a row whose test fails unmutated gets the verdict ``baseline``. A
-mutation run passes ``MUTANT=1``, which compiles the simulators without coverage, and empties
-``TB_TOP_KNOWN_FAIL``, so no known failure hides a kill. A
+``build/logs/results.tsv`` with a hash of ``rtl/``, ``dv/`` and ``sw/``, and the runner
+trusts only a file whose hash matches the sources it mutates and only a plain pass, never a
+known failure. A mutation run compiles with the same C++ optimization as ``make test``.
+Every other test runs once on an unmutated copy, all of them sharing one build folder. This
+happens before the rows, or after them when the rows run beside ``make test``
+(``MUTANT_WAIT``, described under Continuous integration). Either way no row is counted
+before the baselines of its tests are known, and a row whose test fails unmutated gets the
+verdict ``baseline``. A mutation run passes ``MUTANT=1``, which compiles the simulators
+without coverage, and empties ``TB_TOP_KNOWN_FAIL``, so no known failure hides a kill. A
 top-level row also passes ``TB_TOP_ONLY`` with the tests of every top-level target in the
 table (seven today), so its simulator has processes for those tests alone and Verilator
 drops the tasks of every other test. A row compiled with every test took over 900 s on one
 core once the host injection tests were in, and the runner stopped every top-level row at
 its time-out. All top-level rows name the same tests, so they compile the same simulator
 apart from the mutated line and share the rest through ccache (below). The baselines compile
-every test. The unit testbenches keep their optimization. Compiled without it, the accumulator's three
-builds took 152 s instead of 250 s on one core, but one run of its testbench then took
-126 s, and ``test-accum`` makes four runs.
+every test. The unit testbenches keep their optimization. Compiled without it, the
+accumulator's three builds took 152 s instead of 250 s on one core, but one run of its
+testbench then took 126 s, and ``test-accum`` makes four runs.
 
 Each row builds in a tree of its own, ``build/mutants/<id>/tree/``, which holds the mutated
 copy as ``rtl/`` and links to the repository's ``Makefile``, ``dv/`` and ``sw/``. make runs in
@@ -1905,7 +1905,8 @@ The same run took 732 s of wall time and 5,499 s of CPU time, eight rows at a ti
 core each, and its largest process took 2,603 MB. A top-level row costs one compile of
 about 120 to 170 s on one core without C++ optimization and one test, which runs four to
 nine times slower than with optimization. These figures predate the present flags and the
-shared simulator of the top-level rows (Continuous integration, Mutation rows). ``test-top-reset_first``, with all 128 power-up
+shared simulator of the top-level rows (Continuous integration, Mutation rows).
+``test-top-reset_first``, with all 128 power-up
 runs, and ``test-top-ring_wrap`` are the longest targets at 150 to 200 s. Kills often come
 in the first second, through an assertion. An accumulator row costs about 165 s of compile
 and a fine estimator row about 60 s, plus the test.
@@ -2218,8 +2219,8 @@ compare CPU times.
      - 1,589 s
 
 Coverage thus cost 198 s of CPU time in the compile, nearly all of it GCC optimizing the
-coverage table. Compiled by hand with the build's flags and precompiled header, one file of test
-processes (2.2 MB) took GCC 31.6 s of CPU time with ``-O1``, 14.3 s with ``-Og`` and 7.5 s
+coverage table. Compiled by hand with the build's flags and precompiled header, one file of
+test processes (2.2 MB) took GCC 31.6 s of CPU time with ``-O1``, 14.3 s with ``-Og`` and 7.5 s
 with ``-O0``, and one evaluation file (270 KB) 3.2 s with ``-O1``, 5.6 s with ``-O2`` and
 1.8 s with ``-O0``.
 
@@ -2260,10 +2261,11 @@ unoptimized (the two ``test-top-smoke`` runs were side by side, the others at di
 times). Both tests printed the same ``TEST``, ``FIGURE``, ``COVER`` and ``PASS`` lines from
 either simulator. Compiled with ``-Og``, the test processes would cost about twice the
 GCC time of ``-O0``, and an ``-O2`` evaluation added 90 s of CPU time to the build with no
-faster test (277 s against 262 s, in a build that still had the assertion sampling in the
-slow class), so both stay out. The same run also splits the test's own cost: of its 194 s,
-51 s are coverage counting (against the simulator compiled with ``COVERAGE=0``), and
-switching the design's assertions off at run time saved another 38 s.
+faster test (277 s against 262 s, both in a first version of the sorting that also put the
+design's assertion sampling into the slow class), so both stay out. The runs before the
+change also split the test's own cost. Of its 194 s, 51 s are coverage counting (against the
+simulator compiled with ``COVERAGE=0``), and switching the design's assertions off at run
+time saved another 38 s.
 
 Mutation rows
 ~~~~~~~~~~~~~
@@ -2271,8 +2273,8 @@ Mutation rows
 Of the 33 rows, 18 are top-level rows on seven targets, eight are accumulator rows (three
 builds each) and seven fine estimator rows. We measured rows on one core with
 ``dv/mutants/run_mutants.py --cores 1 --jobs 1 --no-baseline --ids <rows>``, one after the
-other, with an empty cache, first on the version before this change and then on this one.
-The times are wall times on the loaded machine.
+other, with an empty cache, first with each row compiling the tests of its own target and
+then with the tests of every target. The times are wall times on the loaded machine.
 
 .. list-table::
    :header-rows: 1
