@@ -2246,6 +2246,9 @@ mutation row passes ``TB_TOP_JOIN=0`` and keeps every file apart for ccache.
    * - ``make build-top-1 NPROC=2 COVERAGE=1``
      - not measured
      - 499 s CPU, 359 s wall, 2,256 MB
+   * - ``make build-top-2 NPROC=2 COVERAGE=1``
+     - not measured
+     - 518 s CPU, 553 s wall, 2,207 MB
    * - ``make test-top-inject_double COVERAGE=1``
      - 194 s CPU
      - 204 s CPU
@@ -2387,10 +2390,10 @@ it alone needs more than half an hour of eight cores.
 
 That run came before the build sorted its files by class (Optimization by file class) and
 before the top-level mutation rows shared one simulator (Mutation rows), and neither change
-has been through ``.ci/run`` yet. The small build now compiles in 499 s of CPU time
-(``make build-top-1 NPROC=2 COVERAGE=1``), and the wide build was not measured. If it gains
-as the other two did, the three top-level compiles take about 1,500 s of CPU time instead of
-about 5,400 s, against 5 to 7% more for the top-level tests.
+has been through ``.ci/run`` yet. The small and wide builds now compile in 499 s and 518 s
+of CPU time (``make build-top-1`` and ``make build-top-2``, ``NPROC=2 COVERAGE=1``), so the
+three top-level compiles take about 1,500 s of CPU time instead of about 5,400 s, against 5
+to 7% more for the top-level tests.
 
 The ``-Wall`` pass waives SYNCASYNCNET, because every assertion's ``disable iff (!rst_ni)``
 reads the reset synchronously. The reset-use pass (``lint-reset-<build>``) defines
