@@ -2337,6 +2337,12 @@ the surviving M0010 25 s against 158 s, with the same verdicts. So a mutation ru
 the flags of ``make test``, and a row that survives or is caught late runs its test about six
 times faster. A whole ``make mutants`` run was not measured in this arrangement.
 
+The accumulator rows share far less. M0001 built cold in 695 s and M0002 in 376 s, with 15
+of its 178 compiles found in the cache, and the two rows took 830 s of CPU time in all. The
+testbench flattens the accumulator into one class, so a change in a bank alters most of the
+generated C++, and each row compiles the three builds of ``test-accum``. With eight such rows
+they are likely the larger part of ``make mutants`` now.
+
 Run time of CI
 ~~~~~~~~~~~~~~
 
