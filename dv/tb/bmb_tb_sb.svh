@@ -164,6 +164,13 @@ class bmb_tb_sb;
   longint unsigned word_last_hit[2][PixelsMax][64];
   longint unsigned scan_done_cycle[2][PixelsMax];
   int classified_word;
+  int classified_counter;
+  // Trusted loss: accepted events per counter since the last scan or restart of the word, and
+  // the words a test spoiled with an uncorrectable fault that no increment has restarted yet
+  int unsigned counter_hits[2][PixelsMax][256];
+  bit spoiled[2][PixelsMax][64];
+  bit check_trusted_loss;
+  longint trusted_clip[PixelsMax];
   // Accepted events whose word lies behind a stuck row-address bit of one bank
   int watch_bank = -1;
   int watch_bit;
@@ -175,6 +182,8 @@ class bmb_tb_sb;
   int unsigned scan_counts[2][PixelsMax][];
   longint scan_sum[2][PixelsMax];
   longint scan_clip[2][PixelsMax];
+  longint scan_clean_clip[2][PixelsMax];
+  longint scan_model_clip[2][PixelsMax];
   bit scan_error[2][PixelsMax];
   int unsigned scan_next_pixel[2];
   bit coarse_fresh[PixelsMax];
@@ -292,6 +301,8 @@ class bmb_tb_sb;
       scan_counts[half][pixel] = new[words_per_pixel * CountersPerWord];
       scan_sum[half][pixel] = 0;
       scan_clip[half][pixel] = 0;
+      scan_clean_clip[half][pixel] = 0;
+      scan_model_clip[half][pixel] = 0;
       scan_error[half][pixel] = 0;
     end
     scan_next_pixel = '{0, 0};
@@ -300,6 +311,9 @@ class bmb_tb_sb;
       word_hits[half][pixel][word] = 0;
       word_hits_total[half][pixel][word] = 0;
       word_last_hit[half][pixel][word] = 0;
+      spoiled[half][pixel][word] = 0;
+      for (int counter = 0; counter < CountersPerWord; counter++)
+        counter_hits[half][pixel][word * CountersPerWord + counter] = 0;
     end
     foreach (scan_done_cycle[half, pixel]) scan_done_cycle[half][pixel] = 0;
     sequence_records.delete();
@@ -337,6 +351,7 @@ class bmb_tb_sb;
       half_clips[0][pixel] = 0;
       half_clips[1][pixel] = 0;
       voided[pixel] = 0;
+      trusted_clip[pixel] = 0;
     end
   endfunction
 
@@ -356,6 +371,7 @@ class bmb_tb_sb;
                                                    int'(event_item.time_tick), parity, half,
                                                    word, counter)));
     classified_word = word;
+    classified_counter = counter;
   endfunction
 
   function void presented(tb_event_t event_item);
@@ -368,6 +384,7 @@ class bmb_tb_sb;
       accepted_pixel[event_item.pixel]++;
       word_hits[half][event_item.pixel][classified_word % 64]++;
       word_hits_total[half][event_item.pixel][classified_word % 64]++;
+      count_trusted(half, event_item.pixel, classified_word % 64, classified_counter);
       if (watch_bank >= 0 &&
           int'(bmb_ref_pkg::ref_bank(cfg, event_item.pixel, classified_word)) == watch_bank &&
           ((bmb_ref_pkg::ref_row(cfg, half, event_item.pixel, classified_word) >> watch_bit) & 1) !=
@@ -375,6 +392,33 @@ class bmb_tb_sb;
         watch_hits++;
       word_last_hit[half][event_item.pixel][classified_word % 64] = tb_cycle;
     end
+  endfunction
+
+  // An increment that reads a spoiled word restarts it from zero, so the events before it
+  // leave the word's counts and clip count
+  function void count_trusted(int half, int pixel, int word, int counter);
+    if (spoiled[half][pixel][word]) begin
+      spoiled[half][pixel][word] = 1'b0;
+      for (int index = 0; index < CountersPerWord; index++)
+        counter_hits[half][pixel][word * CountersPerWord + index] = 0;
+    end
+    counter_hits[half][pixel][word * CountersPerWord + counter]++;
+  endfunction
+
+  // A test placed an uncorrectable fault in a word that is surely in the SRAM
+  function void spoil_word(int half, int pixel, int word);
+    spoiled[half][pixel][word] = 1'b1;
+  endfunction
+
+  // Clip count of a word read clean by the scan, from the events counted into it
+  function longint model_clip(int half, int pixel, int word);
+    longint counter_max = (longint'(1) << cfg.CounterBits) - 1;
+    longint clip = 0;
+    for (int counter = 0; counter < CountersPerWord; counter++) begin
+      longint hits = counter_hits[half][pixel][word * CountersPerWord + counter];
+      if (hits > counter_max) clip += hits - counter_max;
+    end
+    return clip;
   endfunction
 
   // The events of an aborted half are cleared, not scanned, so they leave the invariant
@@ -385,6 +429,8 @@ class bmb_tb_sb;
       foreach (pending[half][pixel]) begin
         voided[pixel] += pending[half][pixel];
         pending[half][pixel] = 0;
+        for (int index = 0; index < 256; index++) counter_hits[half][pixel][index] = 0;
+        for (int word = 0; word < 64; word++) spoiled[half][pixel][word] = 1'b0;
       end
     end
   endfunction
@@ -410,6 +456,8 @@ class bmb_tb_sb;
       scan_words[half][pixel] = 0;
       scan_sum[half][pixel] = 0;
       scan_clip[half][pixel] = 0;
+      scan_clean_clip[half][pixel] = 0;
+      scan_model_clip[half][pixel] = 0;
       scan_error[half][pixel] = 0;
       if (word.word != 0) return;
     end
@@ -422,6 +470,16 @@ class bmb_tb_sb;
       scan_sum[half][pixel] += value;
     end
     scan_clip[half][pixel] += word.clip;
+    // A word the scan reads with an uncorrectable error keeps its clip count out of the
+    // pixel's clip sum
+    if (!spoiled[half][pixel][word.word % 64]) begin
+      longint expected_clip = model_clip(half, pixel, int'(word.word) % 64);
+      scan_clean_clip[half][pixel] += word.clip;
+      scan_model_clip[half][pixel] += expected_clip;
+      if (check_trusted_loss && longint'(word.clip) != expected_clip)
+        fail($sformatf("scan: half %0d pixel %0d word %0d read clean with clip count %0d, its events give %0d",
+                       half, pixel, word.word, word.clip, expected_clip));
+    end
     scan_error[half][pixel] |= word.error;
     scan_words[half][pixel]++;
     if (word.last != (scan_words[half][pixel] == words_per_pixel))
@@ -457,10 +515,15 @@ class bmb_tb_sb;
     counted[pixel] += scan_sum[half][pixel];
     half_clips[half][pixel] += scan_clip[half][pixel];
     drops[pixel] += (lost > 0) ? lost : 0;
-    clip_expected[pixel].push_back(scan_clip[half][pixel]);
+    clip_expected[pixel].push_back(scan_clean_clip[half][pixel]);
+    trusted_clip[pixel] += scan_model_clip[half][pixel];
     pending[half][pixel] = 0;
     scan_done_cycle[half][pixel] = tb_cycle;
-    for (int word = 0; word < 64; word++) word_hits[half][pixel][word] = 0;
+    for (int word = 0; word < 64; word++) begin
+      word_hits[half][pixel][word] = 0;
+      spoiled[half][pixel][word] = 1'b0;
+    end
+    for (int index = 0; index < 256; index++) counter_hits[half][pixel][index] = 0;
     if (half == 0) begin
       coarse_hist[pixel] = new[cfg.CoarseBins];
       for (int bin = 0; bin < cfg.CoarseBins; bin++) coarse_hist[pixel][bin] = scan_counts[0][pixel][bin];
@@ -475,6 +538,8 @@ class bmb_tb_sb;
     scan_words[half][pixel] = 0;
     scan_sum[half][pixel] = 0;
     scan_clip[half][pixel] = 0;
+    scan_clean_clip[half][pixel] = 0;
+    scan_model_clip[half][pixel] = 0;
     scan_error[half][pixel] = 0;
     scan_next_pixel[half] = (pixel + 1) % cfg.Pixels;
   endfunction

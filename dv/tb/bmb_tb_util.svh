@@ -119,6 +119,8 @@
     bit [31:0] data;
     longint loss_total = 0;
     longint drop_total = 0;
+    int unsigned trusted_loss_pixels = 0;
+    int unsigned trusted_loss_exact = 0;
     // Counters lag the ports by a few cycles, so the stimulus stops before they are read
     drive_markers = 1'b0;
     spad.stream = StreamOff;
@@ -136,7 +138,17 @@
                        sb.accepted_pixel[pixel], sb.counted[pixel]));
       if (zero_loss && sb.drops[pixel] != 0)
         fail($sformatf("pixel %0d dropped %0d events", pixel, sb.drops[pixel]));
+      if (sb.check_trusted_loss) begin
+        trusted_loss_pixels++;
+        if (longint'(data) != sb.trusted_clip[pixel] + sb.drops[pixel])
+          fail($sformatf("trusted loss: pixel %0d LOSS %0d, its clean words clipped %0d and it dropped %0d",
+                         pixel, data, sb.trusted_clip[pixel], sb.drops[pixel]));
+        else trusted_loss_exact++;
+      end
     end
+    if (sb.check_trusted_loss)
+      $display("FIGURE trusted loss: LOSS exact for %0d of %0d pixels (%0d flagged pixel scans)",
+               trusted_loss_exact, trusted_loss_pixels, sb.flagged_pixels);
     reg_read("ACCEPTED", data);
     if (data != 32'(sb.accepted)) fail($sformatf("ACCEPTED %0d, testbench %0d", data, sb.accepted));
     reg_read("REJ_PARITY", data);

@@ -123,6 +123,7 @@
     fault.closed = 1'b0;
     g_hook.flip(fault.bank, fault.column, fault.row, fault.first_bit);
     if (fault.second_bit >= 0) g_hook.flip(fault.bank, fault.column, fault.row, fault.second_bit);
+    if (fault.kind inside {EccDouble, EccAddress}) sb.spoil_word(fault.half, fault.pixel, fault.word);
   endfunction
 
   // When a fault was found, as far as the testbench can tell: by the first increment of its
@@ -179,7 +180,9 @@
       fail($sformatf("%s: error log %s matches %0d open faults", what, errlog_text(entry), hits));
   endtask
 
+  // Every campaign also checks each pixel's LOSS against the clips of its words read clean
   task automatic campaign_setup(bit targets_everywhere);
+    sb.check_trusted_loss = 1'b1;
     reset_block();
     wait_cleared();
     setup_block(CampaignCoarse, CampaignGap, CampaignFine);
