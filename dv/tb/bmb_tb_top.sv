@@ -274,6 +274,8 @@ module bmb_tb_top;
   `include "bmb_top_markers.svh"
   `include "bmb_top_host_inject.svh"
   `include "bmb_top_selftest_bound.svh"
+  `include "bmb_top_maint_bound.svh"
+  `include "bmb_top_record_stall.svh"
 
   // One process per entry of run_test, written by the build (dv/tb/bmb_tb_test_processes.py)
   `include "bmb_tb_test_processes.svh"

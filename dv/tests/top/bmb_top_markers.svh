@@ -391,4 +391,10 @@
     if (misses != 2) fail($sformatf("DEADLINE_MISSES %0d, expected 2", misses));
     if (seq_model_regrids != 2) fail($sformatf("the model saw %0d re-grids, expected 2", seq_model_regrids));
     check_marker_counters(8, 10, 0);
+    // Deadline records wait for the record queue like every other record
+    begin
+      int frames[$];
+      foreach (estimated[frame]) if (estimated[frame]) frames.push_back(frame);
+      check_no_record_lost(frames, "regrid");
+    end
   endtask

@@ -1417,6 +1417,9 @@
       "host_lg_inject": test_host_lg_inject();
       "selftest_timeout": test_selftest_timeout();
       "table_check_count": test_table_check_count();
+      "maint_stream": test_maint_stream();
+      "maint_timeout": test_maint_timeout();
+      "awready_stall": test_awready_stall();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
