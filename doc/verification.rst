@@ -214,6 +214,17 @@ Accepted events equal counts plus losses
    abort cleared. A drop is a lost event. An increment that a saturated counter cannot hold
    is a clip, which ``LOSS`` counts too, and the figures report the two apart.
 
+   The ECC campaigns (``test-top-inject_single``, ``test-top-inject_double``,
+   ``test-top-inject_address_<n>``, ``test-top-ecc_mid_search`` and their small and wide
+   forms) also check ``LOSS`` of every pixel, flagged ones included, against the
+   testbench's own count. The scoreboard keeps the accepted events of every counter of
+   every word since its last scan. A word the test spoils with an uncorrectable fault
+   starts again from zero at its next increment, as :doc:`interface` (Events)
+   states, and a spoiled word that no increment met is read by the scan with the error, so
+   it adds nothing. Every other word must be read with the clip count its events give,
+   and ``LOSS`` must equal the pixel's drops plus the sum of those clip counts. The clip
+   report of a pixel must leave out the clip count of a spoiled word.
+
 Windows come from the same pixel's coarse histogram of the same frame
    Every entry on the ctx channel must equal ``ref_peak`` on that pixel's coarse words as
    the scan delivered them in the same gap. An entry with no freshly scanned histogram
@@ -522,6 +533,43 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        the answer, with a corrected bit also ``TABLE_CORRECTED`` and ECC_CORRECTED, with two
        bits ``TABLE_UNCORRECTABLE`` only, STALE and nothing counted at ``MAX_AGE`` 0, the
        record and nothing counted after the restore
+   * - ``test-top-maint_stream``
+     - Frame 0 of 64, 16 and 24 shots with both lanes busy in every cycle. From the first
+       marker both lanes hit one word (pixel 9, tick 4,321), and six host reads of that word
+       are made 1,500 cycles apart, then a pattern is written to a fine-half row of the same
+       bank, read back, zeroed and read back. From coarse shot 20 the one-bank stream covers
+       every word of that bank, and the same write cycle is made on the next row, with four
+       reads of coarse words the stream hits. Two more frames of a scene follow. Every GO is
+       set up at a known edge and ``MAINT_STATUS`` is polled back to back
+     - :doc:`registers` (Maintenance) and :doc:`accumulator` (Response time): DONE within
+       26 cycles of the GO write's access phase (checked as 28 cycles from its setup edge,
+       because the polls are two cycles apart), each response on ``maint_rsp_valid`` within
+       24 cycles of the take;
+       no flag in any response; the fine row read back exact; every counter of a read word
+       between the events that reached it 200 cycles before GO and those accepted by DONE,
+       its clip count between the clips those give (from zero for the one-bank stream, which
+       drops events); per pixel, accepted events equal counts plus ``LOSS``
+   * - ``test-top-maint_timeout``
+     - On the idle block, a host write of bank 2 row 100 with ``maint_rsp_valid`` forced low
+       from before GO, then a read of the row. Then a write of row 101 whose request is taken,
+       after which ``maint_ready`` is forced low as well, so the request stays open at the
+       accumulator; writes of every ``MAINT`` register and a self-test start while PENDING is
+       set, both forces released 1,000 cycles into the self-test, the row read, the rows
+       cleaned, a self-test and two frames
+     - :doc:`registers` (Request bound): BUSY alone 8,189 cycles after the GO setup and
+       0x6 (answer lost) or 0xE (request open) in bits 3:0 of ``MAINT_STATUS`` 8,195 cycles
+       after it; ``WATCHDOGS`` unchanged, EVENT_STATUS bit 11 and exactly one WATCHDOG
+       vector of the error class; every ``MAINT`` write refused while PENDING is set; the
+       self-test waits in step 0 and then passes; PENDING clear after the release; the next
+       GO answered with DONE alone and the written row; every record exact
+   * - ``test-top-awready_stall``
+     - Frames of 64, 16 and 24 shots with a target on every pixel. Once the estimator has put
+       out a quarter of frame 0's records, AWREADY is held low for 20,000 cycles, then the
+       memory goes back to 70% ready
+     - :doc:`result_store` (Waiting for the record queue): no burst accepted during the stall,
+       not every record of the frame in the ring at its end, ``RING_DROP_FULL`` and
+       ``RING_DROP_FIFO`` 0, every pixel of every frame in the ring, every record equal to
+       the model's
    * - ``test-top-inject_single``
      - Frames of 64, 16 and 24 shots. One bit flipped through the macro model in each of the
        39 positions of each of the three columns, one flip per pixel, in the coarse half of
@@ -681,7 +729,9 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        and frame 4 at ``s0 + T`` in its last coarse shot, with ``STATUS`` read at indices 63
        and 64 of each; frame 1's 128 context entries and records with cause deadline; no
        context entry and no record for frames 5 and 7; ``DEADLINE_MISSES`` 2 (frame 1's
-       search and frame 3's estimation); frames 1 to 8 degraded; every other record exact
+       search and frame 3's estimation); frames 1 to 8 degraded; every other record exact;
+       :doc:`result_store` (Record path): ``RING_DROP_FULL`` and ``RING_DROP_FIFO`` 0 and
+       every record of the eight estimated frames in the ring
    * - ``test-top-host_inject``
      - Frames of 64, 16 and 24 shots. Seven pixels get a strong target in the middle of a
        chosen coarse word, and bank and row come from the bank hash and the row layout,

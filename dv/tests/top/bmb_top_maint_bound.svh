@@ -1,12 +1,13 @@
 // Top-level tests of the maintenance bound under traffic and of the host request timeout
 
-  // Cycles from the first cycle of BUSY to DONE (Registers, Maintenance), and from the
-  // accumulator taking a request to its response (Accumulator, Response time)
-  localparam int unsigned MaintHostBound = 65;
+  // Cycles from the access phase of the GO write to DONE (Registers, Maintenance), and from
+  // the accumulator taking a request to its response (Accumulator, Response time)
+  localparam int unsigned MaintHostBound = 26;
   localparam int unsigned MaintAccumBound = 24;
-  // The host measures from the GO setup edge to the setup edge of the read that sees DONE.
-  // That adds the GO's setup and access cycles before BUSY and up to one poll read after DONE.
-  localparam int unsigned MaintHostSlack = 5;
+  // The host measures from the GO setup edge to the setup edge of the read that sees DONE,
+  // one cycle more for the access phase and up to one more because the polls are two
+  // cycles apart
+  localparam int unsigned MaintHostSlack = 2;
   localparam int unsigned HostRequestBound = 8192;
   localparam bit [31:0] MaintTimeout = 32'h4;
   localparam bit [31:0] MaintPending = 32'h8;
@@ -98,7 +99,7 @@
     maint_host_requests++;
     if (elapsed > maint_host_worst) maint_host_worst = elapsed;
     if (elapsed > MaintHostBound + MaintHostSlack)
-      fail($sformatf("%s: DONE seen %0d cycles after the GO setup, bound %0d from BUSY plus %0d",
+      fail($sformatf("%s: DONE seen %0d cycles after the GO setup, bound %0d from its access phase plus %0d",
                      what, elapsed, MaintHostBound, MaintHostSlack));
   endtask
 
@@ -185,8 +186,8 @@
                      lower_bound ? clip_of(low) : 0, clip_of(high)));
   endtask
 
-  // Host requests while both lanes carry an event in every cycle: first a stream over every
-  // word of one bank, then a stream into one word of the same bank. Rows of the fine half are
+  // Host requests while both lanes carry an event in every cycle: first a stream into one
+  // word, then a stream over every word of the same bank. Rows of the fine half are
   // written and read back, words of the coarse half are read while they are being counted.
   task automatic test_maint_stream();
     localparam int unsigned StreamPixel = 9;
@@ -210,29 +211,30 @@
     spad.build_conflict_list();
     spad.fixed_pixel = StreamPixel;
     spad.fixed_time = StreamTime;
-    spad.stream = StreamBankConflict;
+    spad.stream = StreamOneBin;
     $display("maint_stream: bank %0d, stream word %0d of pixel %0d, fine row %0d", bank, word,
              StreamPixel, fine_row);
     start_frames();
 
+    // One word, both lanes, past saturation. This comes first, because the one-bank stream
+    // drops events of the word and the reads are bounded from below by its accepted events.
+    wait_frame_index(0, 3);
+    for (int index = 0; index < 6; index++) begin
+      maint_read_live(StreamPixel, word, 1'b1, $sformatf("one-word stream, read %0d", index));
+      cycles(1500);
+    end
+    maint_write_cycle(bank, fine_row, pattern, "one-word stream");
+
     // Every word of the bank in turn
-    wait_frame_index(0, 4);
-    maint_write_cycle(bank, fine_row, pattern, "one-bank stream");
+    wait_frame_index(0, 20);
+    spad.stream = StreamBankConflict;
+    wait_frame_index(0, 22);
+    maint_write_cycle(bank, fine_row ^ 1, pattern, "one-bank stream");
     for (int index = 0; index < 4; index++) begin
       int unsigned entry = spad.conflict_list[$urandom_range(spad.conflict_list.size() - 1)];
       maint_read_live(entry / 256, entry % 256, 1'b0,
                       $sformatf("one-bank stream, coarse read %0d", index));
     end
-
-    // One word, both lanes, past saturation
-    wait_frame_index(0, 24);
-    spad.stream = StreamOneBin;
-    wait_frame_index(0, 26);
-    for (int index = 0; index < 6; index++) begin
-      maint_read_live(StreamPixel, word, 1'b1, $sformatf("one-word stream, read %0d", index));
-      cycles(1500);
-    end
-    maint_write_cycle(bank, fine_row ^ 1, pattern, "one-word stream");
 
     wait_frame_index(0, 40);
     spad.stream = StreamPhysics;
@@ -249,10 +251,11 @@
       fail("no maintenance request was answered under the stream");
   endtask
 
-  // GO with exact setup on an idle block. The expiry is judged by reads a few cycles either
-  // side of the bound, because the cycle in which BUSY first reads 1 is not seen directly.
+  // GO with exact setup on an idle block. BUSY reads 1 from two cycles after the GO setup, and
+  // the final status from cycle 8,193 after that. The expiry is judged three cycles either
+  // side, which leaves the exact edge to the unit's own test.
   task automatic timed_out_request(bit [31:0] ctrl, bit [31:0] final_status, string what);
-    localparam int unsigned Margin = 8;
+    localparam int unsigned Margin = 3;
     bit [31:0] data;
     bit [31:0] watchdogs_before;
     bit slverr;
