@@ -374,7 +374,8 @@ read of ``IRQ_VECTOR`` pops the head.
    * - 11
      - WATCHDOG
      - error
-     - the watchdog of the peak search or the fine estimator expired
+     - the watchdog of the peak search or the fine estimator expired, or a host maintenance
+       request passed its bound
    * - 12
      - MARKER_TIMEOUT
      - error
@@ -682,8 +683,9 @@ are described in :doc:`registers`.
    * - 0x1D8
      - ``MAINT_STATUS``
      - RO
-     - [0] BUSY, [1] DONE, [6:4] CORRECTED, [10:8] UNCORRECTABLE, [14:12] ADDRESS, one bit
-       per slice (0)
+     - [0] BUSY, [1] DONE, [2] TIMEOUT, [3] PENDING, [6:4] CORRECTED, [10:8]
+       UNCORRECTABLE, [14:12] ADDRESS, one bit per slice (0). TIMEOUT says that the request
+       was abandoned after 8,192 cycles, PENDING that it is still open at the accumulator
      - not writable
    * - 0x1DC
      - ``MAINT_SYNDROME``
@@ -918,7 +920,10 @@ not come by then ends the self-test early in the same way, with ``SELFTEST_STATU
 set, the step's number in STEP and the pass bits of its check and of every later check
 clear. PENDING stays set while the abandoned request is still open. Its late answer is
 dropped, and until it has come the maintenance registers refuse writes and a new self-test
-waits. The block can be enabled after a timeout, but the host first clears the test rows
+waits. A host maintenance request (``MAINT_CTRL.GO``) has the same bound of 8,192 cycles
+and ends in the same way, with ``MAINT_STATUS.TIMEOUT`` set and the WATCHDOG event raised.
+While ``MAINT_STATUS.PENDING`` is set, the maintenance registers refuse writes and a new
+self-test waits as well. The block can be enabled after a timeout, but the host first clears the test rows
 as described in :doc:`registers` (Self-test), which also gives the exact timing. The histogram faults are found by maintenance reads, which
 report only in their response, so they change neither the error log nor the ECC counters.
 The corrupt table entry is counted in ``TABLE_UNCORRECTABLE`` and raises TABLE_ERROR, as a

@@ -18,7 +18,9 @@ The unit is split into modules:
    * - Module
      - Contents
    * - ``bmb_regs``
-     - APB transfer, decode of status and counters, table windows
+     - APB transfer, address decode, table windows
+   * - ``bmb_regs_status``
+     - read values of the identification, status, interrupt, ring and counter registers
    * - ``bmb_regs_port``
      - last-good table port, shared by ``LG`` reads and the self-test
    * - ``bmb_regs_config``
@@ -26,7 +28,8 @@ The unit is split into modules:
    * - ``bmb_regs_tables``
      - ``OFFSET``, ``WALK`` and ``MAX_AGE`` flop tables
    * - ``bmb_regs_maint``
-     - error log and its snapshot, maintenance, histogram and table injection
+     - error log and its snapshot, maintenance requests and their bound, histogram and
+       table injection
    * - ``bmb_inject_arm``
      - arm flag of one injection and its re-arm rule, one instance for each injection
    * - ``bmb_selftest``
@@ -144,8 +147,8 @@ A write of a value out of range ends with ``PSLVERR`` and changes nothing.
      - the ring is enabled, the value is below 4 or above 20, or the current ``RING_BASE``
        is not a multiple of ``16 << value``
    * - ``MAINT_CTRL``, ``MAINT_ADDR``, ``MAINT_DATA0`` to ``2``, ``MAINT_CHECK``
-     - ``MAINT_STATUS.BUSY`` is set, the self-test runs, or ``SELFTEST_STATUS.PENDING`` is
-       set
+     - ``MAINT_STATUS.BUSY`` or ``MAINT_STATUS.PENDING`` is set, the self-test runs, or
+       ``SELFTEST_STATUS.PENDING`` is set
 
 Because both ring registers are checked against each other, ``RING_BASE`` is always aligned
 to the ring's size. To move a small ring to a larger size at an address that is only aligned
@@ -249,15 +252,18 @@ Maintenance
 -----------
 
 The maintenance registers give raw access to one accumulator word, through the port
-described in :doc:`accumulator`. They can be written only while ``STATUS.IDLE`` is high and
-``MAINT_STATUS.BUSY`` is low, so never while the self-test runs, which uses the same port,
-and never while ``SELFTEST_STATUS.PENDING`` is set after a self-test timeout.
-A request that is still open when the self-test starts is finished first. A request is
-started by writing ``MAINT_CTRL`` with GO set, and WRITE and RAW select the operation. The
-request is held until the accumulator takes it, and ``MAINT_STATUS.BUSY`` stays set until
-its response arrives. Then DONE is set and the
-response's syndromes and flags are stored. A read also loads the response's data and check
-bits into ``MAINT_DATA0`` to ``2`` and ``MAINT_CHECK``. A write leaves them as written.
+described in :doc:`accumulator`. A request is started by writing ``MAINT_CTRL`` with GO set,
+and WRITE and RAW select the operation. GO clears DONE and TIMEOUT and sets BUSY, and the
+request is offered to the accumulator until it is taken. When the response arrives, BUSY
+clears, DONE is set and the response's syndromes and flags are stored. A read also loads the
+response's data and check bits into ``MAINT_DATA0`` to ``2`` and ``MAINT_CHECK``. A write
+leaves them as written.
+
+The ``MAINT`` registers can be written only while ``STATUS.IDLE`` is high and neither
+``MAINT_STATUS.BUSY`` nor ``MAINT_STATUS.PENDING`` is set. So they are never written while the
+self-test runs, which uses the same port, nor while ``SELFTEST_STATUS.PENDING`` is set after
+a self-test timeout. A host request that is still open when the self-test starts is finished
+first.
 
 For example, to store a word with a wrong check byte and read it back through the decoder:
 
@@ -266,6 +272,49 @@ For example, to store a word with a wrong check byte and read it back through th
 2. write ``MAINT_CTRL`` = 0x7 (GO, WRITE, RAW) and poll ``MAINT_STATUS`` until DONE;
 3. write ``MAINT_CTRL`` = 0x1 (GO, read) and poll until DONE;
 4. read ``MAINT_STATUS``, ``MAINT_SYNDROME`` and the data registers.
+
+The accumulator takes a request in the cycle it is offered, because nothing else uses the
+port while the host may write GO, and answers within the bound of its maintenance port
+(64 cycles from taking the request, :doc:`accumulator`, Maintenance port). BUSY first reads
+1 in the cycle after the access phase of the GO write, and DONE reads 1 no later than 65
+cycles after that.
+
+Request bound
+~~~~~~~~~~~~~
+
+A host request has the same bound as a self-test step, 8,192 cycles, counted from the first
+cycle in which BUSY reads 1 as cycle 1. A request whose response arrives in its first 8,191
+cycles completes as above. Otherwise it is abandoned in cycle 8,192, and from the next cycle
+on ``MAINT_STATUS`` reads as in the table below. The WATCHDOG event (source 11) is raised in
+that same next cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field of ``MAINT_STATUS``
+     - After a timeout
+   * - BUSY, DONE
+     - 0 and 1
+   * - TIMEOUT (bit 2)
+     - 1, until the next GO
+   * - PENDING (bit 3)
+     - 1 while the abandoned request is still open at the accumulator
+   * - CORRECTED, UNCORRECTABLE, ADDRESS
+     - unchanged, as are ``MAINT_SYNDROME`` and the data and check registers
+
+The abandoned request is closed by the same rule as an abandoned self-test step (see
+`Late answers`_). A request the accumulator has not taken is withdrawn. A request it has
+taken runs to its end there, and PENDING stays set until the first cycle in which
+``maint_ready`` is high again. Its response changes no register, and the ``MAINT`` registers
+refuse writes and a self-test waits in step 0 until PENDING has cleared. When the
+accumulator had already answered, PENDING is set for one cycle at most.
+
+For example, a GO write whose access phase is in cycle 100 makes BUSY read 1 from cycle
+101. If no response has come by cycle 8,292 (cycle 8,192 of the bound), ``MAINT_STATUS``
+reads 0x0000_0006, or 0x0000_000E while the request is still open, from cycle 8,293 on, and
+the WATCHDOG vector is queued if the source is enabled. ``WATCHDOGS`` counts only the
+engine watchdogs and does not change.
 
 Injection
 ---------
@@ -317,7 +366,8 @@ is low, starts the self-test. It clears DONE and the pass bits, sets
 ``SELFTEST_STATUS.BUSY`` and ``STATUS.SELFTEST_BUSY``, and holds ``STATUS.IDLE`` low until it
 ends, so the block cannot be enabled and no idle-only register can be written meanwhile.
 GO also clears TIMEOUT and STEP. If a host maintenance request is still open, or
-``SELFTEST_STATUS.PENDING`` is set, the self-test waits until both have cleared. It then
+``MAINT_STATUS.PENDING`` or ``SELFTEST_STATUS.PENDING`` is set, the self-test waits until all
+of them have cleared. It then
 runs the 20 steps below, one request at a time. Each step waits for its response, and for a
 write with a fault also for the injection report, before the next step starts.
 
@@ -428,7 +478,7 @@ Step bound and timeout
 
 Each step has a bound of 8,192 cycles. A step begins in the cycle after the previous step's
 check, and step 0 in the first cycle in which BUSY reads 1, so the wait for an open host
-maintenance request or for PENDING counts against step 0. A step completes when its answer,
+maintenance request or for either PENDING bit counts against step 0. A step completes when its answer,
 and for a write with a fault also the injection report, has arrived within its first 8,191
 cycles. Otherwise the step is abandoned in its 8,192nd cycle, and the self-test ends as
 after the last step: from the second cycle after the abandoned one, ``SELFTEST_STATUS``
@@ -465,8 +515,9 @@ table request waits at most 300 cycles behind the wrap sweep and the record upda
 (:doc:`interface`, Last-good table). On an idle block a maintenance request waits only
 behind a clear, at most a clear of both halves (2,049 cycles in the default build,
 :doc:`accumulator`, Clear engine), and in step 0 also behind one host maintenance request
-that meets the same clear. That is about a quarter of the bound. The maintenance port can
-wait without bound under traffic, but the self-test only runs while the block is idle.
+that meets the same clear. That is about a quarter of the bound. Note that a host request
+that is abandoned itself takes the whole of step 0, so a self-test started behind it times
+out in step 0 as well.
 
 Late answers
 ~~~~~~~~~~~~
@@ -500,45 +551,37 @@ the block is enabled, the host waits for PENDING to clear and then runs the self
 until it passes, or writes zero to the three rows through ``MAINT``. Entries 0 and 1 keep
 their contents (a test record, which may read as data, CORRUPT or STALE) until the block
 writes new records for pixels 0 and 1. ``CTRL.ENABLE`` is not refused while PENDING is set,
-so a unit that never answers cannot lock the block. A host maintenance request has no bound
-of its own, so one whose response never comes keeps ``MAINT_STATUS.BUSY`` set until reset,
-and every later self-test then times out in step 0.
+so a unit that never answers cannot lock the block.
 
 Testing the timeout
 ~~~~~~~~~~~~~~~~~~~
 
-The timeout cannot be reached on a working block, so a testbench keeps answers back by
-forcing the response valid signals between the units in ``bmb_tcspc`` to 0, in the same way
-as ``make test-top-peak_give_up`` forces the scan channel. The block has no switch for this.
+The timeout cannot be reached on a working block, so a testbench holds answers back by
+forcing inputs inside ``u_regs`` that only the self-test or the host's maintenance logic
+reads. The result store and the accumulator keep working, and every assertion of the design
+stays on. The block has no switch for this.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 28 50
+   :widths: 38 62
 
-   * - Signal in ``bmb_tcspc``
-     - From, to
-     - Held at 0 from GO on
-   * - ``maint_rsp_valid``
-     - ``u_accum`` to ``u_regs``
-     - Step 0 times out and the self-test reads 0x0000_0006.
-   * - ``lg_rsp_valid``
-     - ``u_result`` to ``u_regs``
-     - Steps 0 to 5 pass, step 6 (a table write) times out and the self-test reads
-       0x0006_0706 once PENDING has cleared (0x0006_070E before).
+   * - Input in ``u_regs`` held at 0
+     - Outcome
+   * - ``u_selftest.maint_rsp_valid_i``, from GO on
+     - Step 0 times out and the self-test reads 0x0000_0006. The accumulator has answered,
+       so PENDING is set for one cycle.
+   * - ``u_selftest.lg_rsp_valid_i``, from GO until after the timeout of step 6
+     - Steps 0 to 5 pass, step 6 (a table write) times out, and the self-test reads
+       0x0006_0706. The result store answers, the table port closes the request, and
+       PENDING is never set.
+   * - ``u_maint.maint_rsp_valid_i``, from GO on
+     - The host request times out and ``MAINT_STATUS`` reads 0x0000_0006.
 
-Whether a force also reaches the unit that drives the signal depends on how the simulator
-flattens the hierarchy (Verilator does when it inlines the unit), and the outcome differs:
-
-* The accumulator never reads its own ``maint_rsp_valid``. The answer is lost, the
-  accumulator is ready again, and PENDING is set for one cycle.
-* The result store ends a request on its own ``lg_rsp_valid``. If the force reaches it, the
-  write of step 6 keeps its answer asserted, ``lg_req_ready`` stays low and PENDING stays set
-  until the force is released. The answer then arrives late and must be dropped. If the
-  force does not reach it, the answer is lost and PENDING is set for one cycle.
-
-A word-0 read answers with a one-cycle pulse, so a force that reaches the result store during
-such an answer leaves it waiting for good, and its ``LG`` reads and table requests are not
-served until reset. A test therefore holds ``lg_rsp_valid`` only from GO until after the
-timeout of step 6, and makes no ``LG`` read meanwhile. After the force is released the block
-must work as before: a host maintenance request and an ``LG`` read are answered, and the next
-self-test passes.
+To reach a late write, the self-test's ``host_maint_busy_i`` is held at 1 from before GO and
+released so that step 0 offers its request in the last cycle of its bound. The accumulator
+takes the write in that cycle, the step is abandoned, and the write is done after the
+timeout while PENDING is set. Once PENDING has cleared, a maintenance read of bank 0 row 0
+must report slice 0 corrected with the syndrome of bit 0, because the self-test keeps its
+injection armed for the late write. After each of these cases the block must work as
+before: a host maintenance request and an ``LG`` read are answered, and the next self-test
+passes.
