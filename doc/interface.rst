@@ -652,32 +652,32 @@ are described in :doc:`registers`.
      - not writable
    * - 0x1C0
      - ``MAINT_CTRL``
-     - RW idle
+     - RW
      - [0] GO (write 1 to start, reads 0), [1] WRITE, [2] RAW (0)
      - next cycle. GO starts a request
    * - 0x1C4
      - ``MAINT_ADDR``
-     - RW idle
+     - RW
      - [10:0] ROW, [18:16] BANK (0)
      - next cycle
    * - 0x1C8
      - ``MAINT_DATA0``
-     - RW idle
+     - RW
      - [31:0] data bits 31:0 (0)
      - next cycle
    * - 0x1CC
      - ``MAINT_DATA1``
-     - RW idle
+     - RW
      - [31:0] data bits 63:32 (0)
      - next cycle
    * - 0x1D0
      - ``MAINT_DATA2``
-     - RW idle
+     - RW
      - [15:0] data bits 79:64 (0)
      - next cycle
    * - 0x1D4
      - ``MAINT_CHECK``
-     - RW idle
+     - RW
      - [7:0] slice 0, [15:8] slice 1, [23:16] slice 2 check bits (0)
      - next cycle
    * - 0x1D8

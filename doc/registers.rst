@@ -259,11 +259,13 @@ clears, DONE is set and the response's syndromes and flags are stored. A read al
 response's data and check bits into ``MAINT_DATA0`` to ``2`` and ``MAINT_CHECK``. A write
 leaves them as written.
 
-The ``MAINT`` registers can be written only while ``STATUS.IDLE`` is high and neither
-``MAINT_STATUS.BUSY`` nor ``MAINT_STATUS.PENDING`` is set. So they are never written while the
-self-test runs, which uses the same port, nor while ``SELFTEST_STATUS.PENDING`` is set after
-a self-test timeout. A host request that is still open when the self-test starts is finished
-first.
+The ``MAINT`` registers can be written at any time, also while frames run, except while
+``MAINT_STATUS.BUSY`` or ``MAINT_STATUS.PENDING`` is set, while the self-test runs, which uses
+the same port, and while ``SELFTEST_STATUS.PENDING`` is set after a self-test timeout. A host
+request that is still open when the self-test starts is finished first. Note that a
+maintenance write into a half that is being accumulated or scanned changes the histogram
+under the block, so while frames run the host writes only rows it owns (for example the
+three test rows of the self-test, see `Self-test`_). Reads are safe at any time.
 
 For example, to store a word with a wrong check byte and read it back through the decoder:
 
@@ -273,11 +275,13 @@ For example, to store a word with a wrong check byte and read it back through th
 3. write ``MAINT_CTRL`` = 0x1 (GO, read) and poll until DONE;
 4. read ``MAINT_STATUS``, ``MAINT_SYNDROME`` and the data registers.
 
-The accumulator takes a request in the cycle it is offered, because nothing else uses the
-port while the host may write GO, and answers within the bound of its maintenance port
-(64 cycles from taking the request, :doc:`accumulator`, Maintenance port). BUSY first reads
-1 in the cycle after the access phase of the GO write, and DONE reads 1 no later than 65
-cycles after that.
+BUSY first reads 1 in the cycle after the access phase of the GO write, and the request is
+offered from that cycle on. No other request can be open at the accumulator then, so it
+takes the request in that first cycle and answers it within 24 cycles, under any traffic
+(:doc:`accumulator`, Maintenance port). DONE reads 1 from the cycle after the response. So
+DONE reads 1 at the latest 26 cycles after the access phase of the GO write, which is the
+bound the host sees. For example, a GO write whose access phase is in cycle 100 is taken
+in cycle 101, answered by cycle 125 and reads DONE from cycle 126 at the latest.
 
 Request bound
 ~~~~~~~~~~~~~
