@@ -69,45 +69,11 @@ module bmb_regs
   typedef logic [ApbAddrBits-1:0] addr_t;
   typedef logic [ApbDataBits-1:0] data_t;
 
-  // Register map
-  localparam addr_t AddrId = 16'h0000;
-  localparam addr_t AddrBuild = 16'h0004;
-  localparam addr_t AddrStatus = 16'h000C;
-  localparam addr_t AddrTimestamp = 16'h002C;
+  // Registers with a write target or a read side effect
   localparam addr_t AddrIrqVector = 16'h0060;
   localparam addr_t AddrIrqStatus = 16'h0064;
   localparam addr_t AddrEventStatus = 16'h0068;
-  localparam addr_t AddrRingWptr = 16'h008C;
-  localparam addr_t AddrRingSent = 16'h0098;
-  localparam addr_t AddrRingDropFull = 16'h009C;
-  localparam addr_t AddrRingDropFifo = 16'h00A0;
-  localparam addr_t AddrRingDropAge = 16'h00A4;
-  localparam addr_t AddrRingErrAddr = 16'h00A8;
-  localparam addr_t AddrRingErrCause = 16'h00AC;
-  localparam addr_t AddrRejParity = 16'h0100;
-  localparam addr_t AddrRejPixel = 16'h0104;
-  localparam addr_t AddrRejWindow = 16'h0108;
-  localparam addr_t AddrRejPhase = 16'h010C;
-  localparam addr_t AddrRejFine = 16'h0110;
-  localparam addr_t AddrAccepted = 16'h0114;
-  localparam addr_t AddrDropped = 16'h0118;
-  localparam addr_t AddrMarkerParity = 16'h011C;
-  localparam addr_t AddrShotsLost = 16'h0120;
-  localparam addr_t AddrFrames = 16'h0124;
-  localparam addr_t AddrDegradedFrames = 16'h0128;
-  localparam addr_t AddrTurnaround = 16'h012C;
-  localparam addr_t AddrDeadlineMisses = 16'h0130;
-  localparam addr_t AddrEccCorrected = 16'h0134;
-  localparam addr_t AddrEccUncorrectable = 16'h0138;
-  localparam addr_t AddrWatchdogs = 16'h013C;
-  localparam addr_t AddrTableUpdates = 16'h0140;
-  localparam addr_t AddrTableCorrected = 16'h0144;
-  localparam addr_t AddrTableUncorrectable = 16'h0148;
-  localparam addr_t AddrSweeps = 16'h014C;
-  localparam addr_t AddrSweepMarked = 16'h0150;
-  localparam addr_t AddrTableCheckErrors = 16'h0154;
   localparam addr_t AddrSelftestCtrl = 16'h0200;
-  localparam addr_t AddrSelftestStatus = 16'h0204;
 
   // Table windows, selected by address bits 15:10
   localparam int unsigned TableSelectLow = 10;
@@ -124,15 +90,7 @@ module bmb_regs
   localparam int unsigned LgPixelLow = 4;
 
   // Fixed values and limits
-  localparam data_t IdValue = 32'h424D_5443;
   localparam int unsigned QueueCountBits = 5;
-  localparam int unsigned StatusHaltedBit = 4;
-  localparam int unsigned StatusSelftestBit = 5;
-  localparam int unsigned StatusFrameLow = 16;
-  localparam int unsigned SelftestTimeoutBit = 2;
-  localparam int unsigned SelftestPendingBit = 3;
-  localparam int unsigned SelftestPassLow = 8;
-  localparam int unsigned SelftestStepLow = 16;
   localparam int unsigned IrqVectorValidBit = 31;
   localparam int unsigned IrqLostBit = 8;
 
@@ -197,6 +155,9 @@ module bmb_regs
   logic                                            host_maint_valid;
   maint_req_t                                      host_maint_req;
   logic                                            host_maint_busy;
+  logic                                            host_maint_pending;
+  logic                                            host_maint_owns;
+  logic                                            host_maint_timeout;
   inject_t                                         host_inject;
   lg_inject_t                                      host_lg_inject;
 
@@ -248,10 +209,11 @@ module bmb_regs
   target_e                                         target;
   logic                                            lg_read;
   logic                                            ctx_read;
+  data_t                                           status_value;
+  logic                                            status_mapped;
   data_t                                           maint_read_value;
   logic                                            maint_mapped;
   logic                                            maint_writable;
-  logic                                            maint_idle_only;
   logic                                            maint_value_ok;
 
   assign addr = {paddr_i[ApbAddrBits-1:2], 2'b00};
@@ -309,87 +271,22 @@ module bmb_regs
       end
 
       TableRegisters: begin
-        unique case (addr)
-          AddrId: read_value = IdValue;
-          AddrBuild: begin
-            read_value = data_t'({
-              5'(Cfg.CounterBits),
-              4'($clog2(Cfg.FineBins)),
-              4'($clog2(Cfg.CoarseBins)),
-              8'(Cfg.Pixels)
-            });
-          end
-          AddrStatus: begin
-            read_value = data_t'({seq_stat_i.phase, seq_stat_i.cleared, idle});
-            read_value[StatusHaltedBit] = result_stat_i.halted;
-            read_value[StatusSelftestBit] = selftest_busy;
-            read_value[StatusFrameLow+:FrameBits] = seq_stat_i.frame;
-          end
-          AddrTimestamp: read_value = data_t'(seq_stat_i.timestamp);
-          AddrIrqVector: begin
-            if (head_valid) begin
-              read_value = data_t'({head.cls, head.source});
-              read_value[IrqVectorValidBit] = 1'b1;
-            end
-          end
-          AddrIrqStatus: begin
-            read_value = data_t'(queue_count);
-            read_value[IrqLostBit] = lost;
-            target = WrIrqStatus;
-          end
-          AddrEventStatus: begin
-            read_value = data_t'(event_status);
-            target = WrEventStatus;
-          end
-          AddrRingWptr: read_value = data_t'(result_stat_i.wptr);
-          AddrRingSent: read_value = result_stat_i.sent;
-          AddrRingDropFull: read_value = result_stat_i.dropped_full;
-          AddrRingDropFifo: read_value = result_stat_i.dropped_fifo;
-          AddrRingDropAge: read_value = result_stat_i.dropped_age;
-          AddrRingErrAddr: read_value = result_stat_i.error_addr;
-          AddrRingErrCause: read_value = data_t'(result_stat_i.error_cause);
-          AddrRejParity: read_value = ingress_stat_i.rej_parity;
-          AddrRejPixel: read_value = ingress_stat_i.rej_pixel;
-          AddrRejWindow: read_value = ingress_stat_i.rej_window;
-          AddrRejPhase: read_value = ingress_stat_i.rej_phase;
-          AddrRejFine: read_value = ingress_stat_i.rej_fine;
-          AddrAccepted: read_value = ingress_stat_i.accepted;
-          AddrDropped: read_value = ingress_stat_i.dropped;
-          AddrMarkerParity: read_value = ingress_stat_i.marker_parity;
-          AddrShotsLost: read_value = ingress_stat_i.shots_lost;
-          AddrFrames: read_value = seq_stat_i.frames;
-          AddrDegradedFrames: read_value = seq_stat_i.degraded_frames;
-          AddrTurnaround: read_value = seq_stat_i.turnaround;
-          AddrDeadlineMisses: read_value = seq_stat_i.deadline_misses;
-          AddrEccCorrected: read_value = accum_stat_i.corrected;
-          AddrEccUncorrectable: read_value = accum_stat_i.uncorrectable;
-          AddrWatchdogs: read_value = seq_stat_i.watchdogs;
-          AddrTableUpdates: read_value = result_stat_i.table_updates;
-          AddrTableCorrected: read_value = result_stat_i.table_corrected;
-          AddrTableUncorrectable: read_value = result_stat_i.table_uncorrectable;
-          AddrSweeps: read_value = result_stat_i.sweeps;
-          AddrSweepMarked: read_value = result_stat_i.sweep_marked;
-          AddrTableCheckErrors: read_value = result_stat_i.table_check_errors;
-          AddrSelftestCtrl: target = WrSelftest;
-          AddrSelftestStatus: begin
-            read_value = data_t'({selftest_done, selftest_busy});
-            read_value[SelftestTimeoutBit] = selftest_timeout;
-            read_value[SelftestPendingBit] = selftest_pending;
-            read_value[SelftestPassLow+:6] = selftest_pass;
-            read_value[SelftestStepLow+:5] = selftest_step;
-          end
-          // Configuration, error log, maintenance and injection
-          default: begin
-            if (config_mapped) begin
-              read_value = config_read_value;
-              target = WrConfig;
-            end else begin
-              read_value = maint_read_value;
-              mapped = maint_mapped;
-              target = maint_writable ? WrMaint : WrNone;
-            end
-          end
-        endcase
+        if (status_mapped) begin
+          read_value = status_value;
+          unique case (addr)
+            AddrIrqStatus: target = WrIrqStatus;
+            AddrEventStatus: target = WrEventStatus;
+            AddrSelftestCtrl: target = WrSelftest;
+            default: ;
+          endcase
+        end else if (config_mapped) begin
+          read_value = config_read_value;
+          target = WrConfig;
+        end else begin
+          read_value = maint_read_value;
+          mapped = maint_mapped;
+          target = maint_writable ? WrMaint : WrNone;
+        end
       end
 
       default: mapped = 1'b0;
@@ -414,7 +311,7 @@ module bmb_regs
   end
 
   assign idle_only = (target inside {WrOffset, WrWalk, WrSelftest})
-      || ((target == WrConfig) && config_idle_only) || ((target == WrMaint) && maint_idle_only);
+      || ((target == WrConfig) && config_idle_only);
 
   // APB transfer
   assign setup = psel_i && !penable_i;
@@ -556,6 +453,31 @@ module bmb_regs
       .lg_rsp_valid_i    (lg_rsp_valid_i)
   );
 
+  // Status and counters
+  bmb_regs_status #(
+      .Cfg(Cfg)
+  ) u_status (
+      .addr_i            (addr),
+      .ingress_stat_i    (ingress_stat_i),
+      .seq_stat_i        (seq_stat_i),
+      .accum_stat_i      (accum_stat_i),
+      .result_stat_i     (result_stat_i),
+      .idle_i            (idle),
+      .selftest_busy_i   (selftest_busy),
+      .selftest_done_i   (selftest_done),
+      .selftest_pass_i   (selftest_pass),
+      .selftest_timeout_i(selftest_timeout),
+      .selftest_step_i   (selftest_step),
+      .selftest_pending_i(selftest_pending),
+      .head_valid_i      (head_valid),
+      .head_i            (head),
+      .queue_count_i     (queue_count),
+      .lost_i            (lost),
+      .event_status_i    (event_status),
+      .read_value_o      (status_value),
+      .mapped_o          (status_mapped)
+  );
+
   // Configuration registers
   bmb_regs_config u_config (
       .clk_i          (clk_i),
@@ -606,15 +528,16 @@ module bmb_regs
       .read_value_o     (maint_read_value),
       .mapped_o         (maint_mapped),
       .writable_o       (maint_writable),
-      .idle_only_o      (maint_idle_only),
       .value_ok_o       (maint_value_ok),
       .frame_i          (seq_stat_i.frame),
       .selftest_busy_i  (selftest_owns),
       .maint_busy_o     (host_maint_busy),
+      .maint_pending_o  (host_maint_pending),
+      .maint_timeout_event_o(host_maint_timeout),
       .maint_valid_o    (host_maint_valid),
       .maint_req_o      (host_maint_req),
       .maint_ready_i    (maint_ready_i),
-      .maint_rsp_valid_i(maint_rsp_valid_i),
+      .maint_rsp_valid_i(maint_rsp_valid_i && host_maint_owns),
       .maint_rsp_i      (maint_rsp_i),
       .inject_o         (host_inject),
       .inject_done_i    (inject_done_i && !selftest_owns),
@@ -624,8 +547,10 @@ module bmb_regs
       .lg_inject_done_i (lg_inject_done_i && !selftest_owns)
   );
 
-  // Self-test. It takes the maintenance port once a host request has finished, and the
-  // injection controls for as long as it runs or a request it abandoned is still open.
+  // Self-test. It takes the maintenance port once a host request has finished and is no
+  // longer pending, and the injection controls for as long as it runs or a request it
+  // abandoned is still open.
+  assign host_maint_owns = host_maint_busy || host_maint_pending;
   assign selftest_start = write_done && (target_q == WrSelftest) && pwdata_i[0];
 
   bmb_selftest #(
@@ -638,7 +563,7 @@ module bmb_regs
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .start_i          (selftest_start),
-      .host_maint_busy_i(host_maint_busy),
+      .host_maint_busy_i(host_maint_owns),
       .timestamp_i      (seq_stat_i.timestamp),
       .busy_o           (selftest_busy),
       .done_o           (selftest_done),
@@ -649,8 +574,8 @@ module bmb_regs
       .event_o          (selftest_event),
       .maint_valid_o    (st_maint_valid),
       .maint_req_o      (st_maint_req),
-      .maint_ready_i    (maint_ready_i && !host_maint_busy),
-      .maint_rsp_valid_i(maint_rsp_valid_i && !host_maint_busy),
+      .maint_ready_i    (maint_ready_i && !host_maint_owns),
+      .maint_rsp_valid_i(maint_rsp_valid_i && !host_maint_owns),
       .maint_rsp_i      (maint_rsp_i),
       .inject_o         (st_inject),
       .inject_done_i    (inject_done_i && selftest_busy),
@@ -665,8 +590,8 @@ module bmb_regs
       .lg_inject_done_i (lg_inject_done_i && selftest_busy)
   );
 
-  assign maint_valid_o = host_maint_busy ? host_maint_valid : st_maint_valid;
-  assign maint_req_o = host_maint_busy ? host_maint_req : st_maint_req;
+  assign maint_valid_o = host_maint_owns ? host_maint_valid : st_maint_valid;
+  assign maint_req_o = host_maint_owns ? host_maint_req : st_maint_req;
   assign selftest_owns = selftest_busy || selftest_pending;
   assign inject_o = selftest_owns ? st_inject : host_inject;
   assign lg_inject_o = selftest_owns ? st_lg_inject : host_lg_inject;
@@ -675,6 +600,7 @@ module bmb_regs
   always_comb begin
     irq_events = irq_event_i;
     irq_events[SrcSelfTest] = irq_event_i[SrcSelfTest] || selftest_event;
+    irq_events[SrcWatchdog] = irq_event_i[SrcWatchdog] || host_maint_timeout;
   end
 
   assign status_clear = (write_done && (target_q == WrEventStatus)) ? pwdata_i[IrqSources-1:0] : '0;
@@ -727,7 +653,8 @@ module bmb_regs
   // The self-test never runs beside a frame or a host maintenance request
   assert property (@(posedge clk_i) disable iff (!rst_ni) selftest_busy |-> !config_ctrl.enable);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(host_maint_valid && st_maint_valid));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) selftest_pending |-> !host_maint_busy);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) selftest_pending |-> !host_maint_owns);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) host_maint_pending |-> !st_maint_valid);
 `endif
 
 endmodule

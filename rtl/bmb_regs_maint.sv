@@ -3,8 +3,8 @@
 // log keeps the first ECC event since it was cleared, and an uncorrectable or address event
 // replaces a logged corrected one. A read of ERRLOG_KIND copies the log into a snapshot that
 // the other ERRLOG registers read. A maintenance request is held on maint_valid_o until
-// accepted and is busy until its response, which for a read also loads the data and check
-// registers.
+// accepted and is busy until its response or, after 8,192 cycles, its timeout, which leaves a
+// taken request pending until the accumulator is ready again.
 module bmb_regs_maint
   import bmb_pkg::*;
 #(
@@ -20,11 +20,12 @@ module bmb_regs_maint
     output logic       [ApbDataBits-1:0] read_value_o,
     output logic                         mapped_o,
     output logic                         writable_o,
-    output logic                         idle_only_o,
     output logic                         value_ok_o,
     input  logic       [  FrameBits-1:0] frame_i,
     input  logic                         selftest_busy_i,
     output logic                         maint_busy_o,
+    output logic                         maint_pending_o,
+    output logic                         maint_timeout_event_o,
     output logic                         maint_valid_o,
     output maint_req_t                   maint_req_o,
     input  logic                         maint_ready_i,
@@ -76,6 +77,8 @@ module bmb_regs_maint
   localparam int unsigned FoldBits = RowMaxBits + BankBits;
   localparam int unsigned CheckWordBits = MaintSlicesMax * 8;
   localparam int unsigned LgInjectPixelLow = 8;
+  localparam int unsigned BoundBits = 13;
+  localparam int unsigned Bound = 1 << BoundBits;
 
   addr_t addr;
 
@@ -119,6 +122,14 @@ module bmb_regs_maint
   logic      [ MaintSlicesMax-1:0]      maint_uncorrectable_q;
   logic      [ MaintSlicesMax-1:0]      maint_address_q;
 
+  // Request bound
+  logic      [      BoundBits-1:0]      maint_wait_q;
+  logic                                 maint_timeout_q;
+  logic                                 maint_pending_q;
+  logic                                 maint_event_q;
+  logic                                 maint_answer;
+  logic                                 maint_expired;
+
   // Injection
   logic                                 inject_write;
   logic                                 inject_arm;
@@ -145,7 +156,6 @@ module bmb_regs_maint
     read_value_o = '0;
     mapped_o     = 1'b1;
     writable_o   = 1'b0;
-    idle_only_o  = 1'b0;
     value_ok_o   = 1'b1;
 
     unique case (addr)
@@ -178,7 +188,8 @@ module bmb_regs_maint
           maint_uncorrectable_q,
           1'b0,
           maint_corrected_q,
-          2'b00,
+          maint_pending_q,
+          maint_timeout_q,
           maint_done_q,
           maint_busy_q
         });
@@ -230,13 +241,12 @@ module bmb_regs_maint
       default: mapped_o = 1'b0;
     endcase
 
-    // Maintenance registers are written only while idle and never while a request of the
-    // host or the self-test is open
+    // Maintenance registers are never written while a request of the host or the self-test
+    // is open
     if (addr inside {AddrMaintCtrl, AddrMaintAddr, AddrMaintData0, AddrMaintData1, AddrMaintData2,
         AddrMaintCheck}) begin
-      writable_o  = 1'b1;
-      idle_only_o = 1'b1;
-      value_ok_o  = !maint_busy_q && !selftest_busy_i;
+      writable_o = 1'b1;
+      value_ok_o = !maint_busy_q && !maint_pending_q && !selftest_busy_i;
     end
   end
 
@@ -284,7 +294,11 @@ module bmb_regs_maint
   assign snap_pixel = snap_valid_q ? data_t'(snap_pixel_q) : LgWordNoSnapshot;
   assign snap_frame = snap_valid_q ? data_t'(snap_frame_q) : LgWordNoSnapshot;
 
-  // Maintenance requests. Every request, read or write, ends with its one response.
+  // Maintenance requests. A request ends with its one response or, in its 8,192nd busy
+  // cycle, with a timeout, which takes precedence over a response in that same cycle.
+  assign maint_answer = maint_rsp_valid_i && maint_busy_q && (!maint_valid_q || maint_ready_i);
+  assign maint_expired = maint_busy_q && (&maint_wait_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       maint_valid_q         <= 1'b0;
@@ -301,17 +315,28 @@ module bmb_regs_maint
       maint_corrected_q     <= '0;
       maint_uncorrectable_q <= '0;
       maint_address_q       <= '0;
+      maint_wait_q          <= '0;
+      maint_timeout_q       <= 1'b0;
+      maint_pending_q       <= 1'b0;
+      maint_event_q         <= 1'b0;
     end else begin
+      maint_event_q <= 1'b0;
+      if (maint_busy_q) begin
+        maint_wait_q <= maint_wait_q + 1'b1;
+      end
+
       if (write_i) begin
         unique case (addr)
           AddrMaintCtrl: begin
             maint_write_q <= wdata_i[MaintWriteBit];
             maint_raw_q   <= wdata_i[MaintRawBit];
             if (wdata_i[MaintGoBit]) begin
-              maint_valid_q <= 1'b1;
-              maint_busy_q  <= 1'b1;
-              maint_read_q  <= !wdata_i[MaintWriteBit];
-              maint_done_q  <= 1'b0;
+              maint_valid_q   <= 1'b1;
+              maint_busy_q    <= 1'b1;
+              maint_read_q    <= !wdata_i[MaintWriteBit];
+              maint_done_q    <= 1'b0;
+              maint_timeout_q <= 1'b0;
+              maint_wait_q    <= '0;
             end
           end
           AddrMaintAddr: begin
@@ -330,7 +355,14 @@ module bmb_regs_maint
         maint_valid_q <= 1'b0;
       end
 
-      if (maint_rsp_valid_i && maint_busy_q && (!maint_valid_q || maint_ready_i)) begin
+      if (maint_expired) begin
+        maint_valid_q   <= 1'b0;
+        maint_busy_q    <= 1'b0;
+        maint_done_q    <= 1'b1;
+        maint_timeout_q <= 1'b1;
+        maint_pending_q <= !maint_valid_q || maint_ready_i;
+        maint_event_q   <= 1'b1;
+      end else if (maint_answer) begin
         maint_busy_q          <= 1'b0;
         maint_done_q          <= 1'b1;
         maint_syndrome_q      <= maint_rsp_i.syndrome;
@@ -341,6 +373,12 @@ module bmb_regs_maint
           maint_data_q  <= maint_rsp_i.data;
           maint_check_q <= maint_rsp_i.check;
         end
+      end
+
+      // The accumulator raises its ready in the cycle of its response, so a ready while the
+      // abandoned request is pending means the accumulator is done with it
+      if (maint_pending_q && maint_ready_i) begin
+        maint_pending_q <= 1'b0;
       end
     end
   end
@@ -357,6 +395,8 @@ module bmb_regs_maint
 
   assign maint_valid_o = maint_valid_q;
   assign maint_busy_o = maint_busy_q;
+  assign maint_pending_o = maint_pending_q;
+  assign maint_timeout_event_o = maint_event_q;
 
   // Injection
   assign inject_write = write_i && (addr == AddrInjectCtrl);
@@ -457,6 +497,30 @@ module bmb_regs_maint
       log_q.event_info.kind inside {EccDouble, EccAddress} && !log_clear |=> $stable(
       log_q.event_info.kind
   ));
+
+  // Request bound, counted apart from the wait counter
+  int unsigned busy_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_cycles_q <= 0;
+    end else if (!maint_busy_q) begin
+      busy_cycles_q <= 0;
+    end else begin
+      busy_cycles_q <= busy_cycles_q + 1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) maint_busy_q |-> busy_cycles_q < Bound);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      maint_busy_q && busy_cycles_q == Bound - 1 |=> !maint_busy_q && maint_timeout_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      maint_pending_q |-> !maint_busy_q && !maint_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      maint_pending_q && maint_rsp_valid_i |=> $stable(
+      {maint_data_q, maint_check_q, maint_syndrome_q, maint_corrected_q, maint_done_q}
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) maint_event_q |-> maint_timeout_q);
 `endif
 
 endmodule

@@ -44,6 +44,7 @@ bmb_regs_config.sv
 bmb_regs_tables.sv
 bmb_regs_port.sv
 bmb_regs_maint.sv
+bmb_regs_status.sv
 bmb_selftest.sv
 bmb_regs.sv
 bmb_tcspc.sv

@@ -165,6 +165,28 @@
     end
   endtask
 
+  // The maintenance registers are not idle-only: each takes a write during a frame and then
+  // gets its value back
+  task automatic maint_accepted(string what);
+    bit [31:0] masks[5] = '{32'h0007_07FF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0000_FFFF,
+                            32'h00FF_FFFF};
+    bit [31:0] value_before;
+    bit [31:0] value_after;
+    bit [31:0] written;
+    bit slverr;
+    for (int index = 1; index < 6; index++) begin
+      reg_read(maint_names[index], value_before);
+      written = (32'h0000_5A5A ^ value_before) & masks[index - 1];
+      apb.write(reg_addr(maint_names[index], 0), written, slverr);
+      reg_read(maint_names[index], value_after);
+      if (slverr) fail($sformatf("%s: write of %s refused", what, maint_names[index]));
+      if (value_after != written)
+        fail($sformatf("%s: %s 0x%08h after a write of 0x%08h", what, maint_names[index],
+                       value_after, written));
+      apb.write(reg_addr(maint_names[index], 0), value_before, slverr);
+    end
+  endtask
+
   task automatic test_maint_host();
     int unsigned slices = hist_slices(Cfg);
     int unsigned slice_data = hist_slice_data_bits(Cfg);
@@ -365,7 +387,7 @@
     spad.targets[PreloadPixel].delete();
     start_frames();
     wait_frame_index(0, 3);
-    maint_refused("during a frame");
+    maint_accepted("during a frame");
     wait_frame_index(0, 64 + 16);
     begin
       int key = 0 * PixelsMax + PreloadPixel;

@@ -10,18 +10,21 @@
   localparam bit [31:0] MaintCorrected0 = 32'h10;
   localparam bit [31:0] MaintDouble0 = 32'h100;
   localparam bit [31:0] MaintAddress0 = 32'h1000;
-  localparam bit [31:0] HostInjectPixel = 100;
+  localparam bit [31:0] MaintTimeout = 32'h4;
+  localparam bit [31:0] MaintPending = 32'h8;
   string bound_counters[$] = '{"ECC_CORRECTED", "ECC_UNCORRECTABLE", "TABLE_CORRECTED",
                                "TABLE_UNCORRECTABLE", "TABLE_UPDATES", "TABLE_CHECK_ERRORS"};
 
-  // Cycles of maintenance answers since the last GO, in the numbering of the rising edge that
-  // ends the cycle, as sync_before counts setup phases
+  // Cycles of maintenance requests taken and answered since the last GO, in the numbering of
+  // the rising edge that ends the cycle, as sync_before counts setup phases
   longint unsigned maint_answers[$];
+  longint unsigned maint_takes[$];
 
   task automatic watch_maint_answers();
     forever begin
       @(negedge clk);
       if (u_dut.maint_rsp_valid) maint_answers.push_back(cycle + 1);
+      if (u_dut.maint_valid && u_dut.maint_ready) maint_takes.push_back(cycle + 1);
     end
   endtask
 
@@ -66,6 +69,7 @@
     bit slverr;
     longint unsigned setup = cycle + 4;
     maint_answers.delete();
+    maint_takes.delete();
     sync_before(setup);
     apb.transfer(1'b1, reg_addr("SELFTEST_CTRL", 0), 32'h1, 4'hF, data, slverr, 1'b1);
     if (slverr) fail("SELFTEST_CTRL.GO refused on an idle block");
@@ -93,8 +97,7 @@
 
   // A self-test that must time out. The first cycle of DONE lies in [done_first, done_last];
   // run 0 reads once in the cycle before done_first and sees BUSY, run 1 reads in done_last
-  // and sees the final status. PENDING may still be set then, when
-  // the force also holds the unit that owes the answer (Registers, Testing the timeout).
+  // and sees the final status, PENDING included if it is still set.
   task automatic timeout_run(int run, bit table_step, bit [31:0] final_status, string what,
                              output bit [31:0] status);
     longint unsigned busy_from;
@@ -264,14 +267,14 @@
     longint unsigned busy_from;
     bit [31:0] data;
     string label = $sformatf("step 0 answered in its cycle %0d", step_cycle);
-    force u_dut.maint_rsp_valid = 1'b0;
+    force u_dut.u_regs.u_selftest.maint_rsp_valid_i = 1'b0;
     bound_go(busy_from);
     while (cycle + 1 < busy_from + step_cycle - 1) @(negedge clk);
-    force u_dut.maint_rsp_valid = 1'b1;
+    force u_dut.u_regs.u_selftest.maint_rsp_valid_i = 1'b1;
     fork
       begin
         @(negedge clk);
-        release u_dut.maint_rsp_valid;
+        release u_dut.u_regs.u_selftest.maint_rsp_valid_i;
       end
     join_none
     if (final_status == TimeoutInStep0) begin
@@ -287,18 +290,157 @@
     clear_status(32'hFFFF);
   endtask
 
-  // In our simulator the force on lg_rsp_valid also holds the result store, which then keeps
-  // the write of step 6 open and trips its own 300-cycle assertion (a_read_bound). So the
-  // design's assertions are off from the force to the release; $assertoff takes no scope here.
+  // Answers are held at inputs inside u_regs that only the self-test or the host's maintenance
+  // logic reads, so the result store and the accumulator answer as usual and every assertion
+  // of the design stays on
   task automatic hold_table_answers();
-    $assertoff;
-    force u_dut.lg_rsp_valid = 1'b0;
+    force u_dut.u_regs.u_selftest.lg_rsp_valid_i = 1'b0;
   endtask
 
   task automatic release_table_answers();
-    release u_dut.lg_rsp_valid;
+    release u_dut.u_regs.u_selftest.lg_rsp_valid_i;
     @(negedge clk);
-    if (!$test$plusargs("verilator+noassert")) $asserton;
+  endtask
+
+  // A host read whose answer the host's maintenance logic never sees, after a read of row 0
+  // that left CORRECTED set. It ends in cycle 8,192 of BUSY with TIMEOUT, the flags and data
+  // registers unchanged and one WATCHDOG vector.
+  task automatic host_request_timeout();
+    bit [79:0] pattern = SelftestPattern & maint_mask();
+    bit [79:0] loaded = MaintPatternOther & maint_mask();
+    bit [79:0] data;
+    bit [31:0] baseline_watchdogs;
+    bit [31:0] word;
+    bit [31:0] status;
+    bit [23:0] check;
+    bit [23:0] syndrome;
+    bit slverr;
+    longint unsigned setup;
+    longint unsigned busy_from;
+    bit [31:0] after = MaintDone | MaintTimeout | MaintCorrected0;
+
+    maint_load(0, 0, loaded, 24'h0);
+    clear_status(32'hFFFF);
+    drain_vectors();
+    reg_read("WATCHDOGS", baseline_watchdogs);
+    force u_dut.u_regs.u_maint.maint_rsp_valid_i = 1'b0;
+
+    // MAINT_CTRL takes no wait state, so BUSY reads 1 from setup + 2
+    setup = cycle + 4;
+    maint_takes.delete();
+    maint_answers.delete();
+    sync_before(setup);
+    apb.transfer(1'b1, reg_addr("MAINT_CTRL", 0), MaintGo, 4'hF, word, slverr, 1'b1);
+    if (slverr) fail("host timeout: MAINT_CTRL.GO refused on an idle block");
+    if (apb.last_setup_cycle != setup)
+      fail($sformatf("host timeout: GO set up at edge %0d, planned %0d", apb.last_setup_cycle,
+                     setup));
+    busy_from = setup + 2;
+    reg_read("MAINT_STATUS", status);
+    if (status != (MaintBusy | MaintCorrected0))
+      fail($sformatf("host timeout: MAINT_STATUS 0x%08h straight after GO, expected 0x%08h",
+                     status, MaintBusy | MaintCorrected0));
+    maint_refused("host timeout: MAINT while BUSY");
+
+    read_exactly_at(busy_from + StepBound - 1, "MAINT_STATUS", status);
+    $display("FIGURE selftest_timeout host request: cycle %0d of BUSY reads MAINT_STATUS 0x%08h",
+             StepBound, status);
+    if (status != (MaintBusy | MaintCorrected0))
+      fail($sformatf("host timeout: MAINT_STATUS 0x%08h in cycle %0d of BUSY, BUSY expected",
+                     status, StepBound));
+    read_exactly_at(busy_from + StepBound, "MAINT_STATUS", status);
+    $display("FIGURE selftest_timeout host request: the next cycle reads MAINT_STATUS 0x%08h",
+             status);
+    if ((status & ~MaintPending) != after)
+      fail($sformatf("host timeout: MAINT_STATUS 0x%08h after the bound, expected 0x%08h with or without PENDING",
+                     status, after));
+    reg_read("MAINT_STATUS", status);
+    if (status != after)
+      fail($sformatf("host timeout: MAINT_STATUS 0x%08h, PENDING is set for one cycle at most",
+                     status));
+    if (maint_takes.size() != 1 || maint_answers.size() != 1)
+      fail($sformatf("host timeout: %0d requests taken and %0d answered by the accumulator, one each expected",
+                     maint_takes.size(), maint_answers.size()));
+
+    // A late answer changes nothing
+    force u_dut.u_regs.u_maint.maint_rsp_valid_i = 1'b1;
+    @(negedge clk);
+    force u_dut.u_regs.u_maint.maint_rsp_valid_i = 1'b0;
+    cycles(4);
+    reg_read("MAINT_STATUS", status);
+    if (status != after)
+      fail($sformatf("host timeout: MAINT_STATUS 0x%08h after a late answer, expected 0x%08h",
+                     status, after));
+    release u_dut.u_regs.u_maint.maint_rsp_valid_i;
+
+    reg_read("MAINT_DATA0", word);
+    data[31:0] = word;
+    reg_read("MAINT_DATA1", word);
+    data[63:32] = word;
+    reg_read("MAINT_DATA2", word);
+    data[79:64] = word[15:0];
+    if (data != loaded)
+      fail($sformatf("host timeout: data registers 0x%020h, 0x%020h as loaded expected", data,
+                     loaded));
+
+    expect_only_vectors('{SrcWatchdog}, "host timeout");
+    clear_status(32'hFFFF);
+    reg_read("WATCHDOGS", word);
+    if (word != baseline_watchdogs)
+      fail($sformatf("host timeout: WATCHDOGS 0x%08h, 0x%08h before", word, baseline_watchdogs));
+
+    // The next GO clears TIMEOUT
+    maint_expect(0, 0, MaintDone | MaintCorrected0, pattern, "row 0 after the host timeout",
+                 check, syndrome);
+    host_maintenance("host request after the host timeout");
+  endtask
+
+  // Step 0 offers its write in the last cycle of its bound: the self-test sees the host's
+  // maintenance logic busy until then. The accumulator takes the write in that cycle and does
+  // it after the timeout, with the single-bit fault of step 0 still armed.
+  task automatic late_write();
+    bit [79:0] pattern = SelftestPattern & maint_mask();
+    bit [79:0] data;
+    bit [23:0] check;
+    bit [23:0] syndrome;
+    bit [31:0] status;
+    longint unsigned busy_from;
+    longint unsigned abandoned;
+    string what = "late write of step 0";
+
+    maint_expect(0, 0, MaintDone, 80'h0, {what, ", row 0 before"}, check, syndrome);
+    clear_status(32'hFFFF);
+    drain_vectors();
+    force u_dut.u_regs.u_selftest.host_maint_busy_i = 1'b1;
+    bound_go(busy_from);
+    abandoned = busy_from + StepBound - 1;
+    while (cycle + 1 < abandoned - 3) @(negedge clk);
+    release u_dut.u_regs.u_selftest.host_maint_busy_i;
+    poll_selftest_done(status, what);
+    $display("FIGURE selftest_timeout %s: taken at edge %0d, answered at edge %0d, abandoned at edge %0d, SELFTEST_STATUS 0x%08h",
+             what, (maint_takes.size() > 0) ? maint_takes[0] : 0,
+             (maint_answers.size() > 0) ? maint_answers[0] : 0, abandoned, status);
+    if (maint_takes.size() != 1 || maint_answers.size() != 1 || maint_takes[0] > abandoned
+        || maint_answers[0] <= abandoned)
+      fail($sformatf("%s: not reached, %0d takes and %0d answers, the first at edges %0d and %0d, abandoned at %0d",
+                     what, maint_takes.size(), maint_answers.size(),
+                     (maint_takes.size() > 0) ? maint_takes[0] : 0,
+                     (maint_answers.size() > 0) ? maint_answers[0] : 0, abandoned));
+    if ((status & ~SelftestPending) != TimeoutInStep0)
+      fail($sformatf("%s: SELFTEST_STATUS 0x%08h, expected 0x%08h with or without PENDING", what,
+                     status, TimeoutInStep0));
+    expect_pending_clear(TimeoutInStep0, what);
+    expect_only_vectors('{SrcSelfTest}, what);
+    clear_status(32'hFFFF);
+
+    // The late write carries the fault of its step: one flipped data bit of slice 0
+    maint_read(0, 0, data, check, status, syndrome, {what, ", row 0 after"});
+    $display("FIGURE selftest_timeout %s: row 0 MAINT_STATUS 0x%08h syndrome 0x%06h", what,
+             status, syndrome);
+    if (status != (MaintDone | MaintCorrected0) || data != pattern
+        || !bmb_ref_pkg::ref_syndrome_fits(Cfg, EccCorrected, 0, syndrome[7:0]) || syndrome[23:8] != 0)
+      fail($sformatf("%s: row 0 reads MAINT_STATUS 0x%08h data 0x%020h syndrome 0x%06h, expected 0x%08h, the pattern and a data-bit syndrome in slice 0",
+                     what, status, data, syndrome, MaintDone | MaintCorrected0));
   endtask
 
   task automatic test_selftest_timeout();
@@ -308,7 +450,6 @@
     bit [23:0] check;
     bit [23:0] syndrome;
     bit [31:0] status;
-    bit held;
     int unsigned grown[string];
     sb.expect_no_cause = 1'b1;
     reset_block();
@@ -320,30 +461,17 @@
     join_none
     expect_selftest_status(32'h0, "after reset");
 
-    // Table answers held back from GO until after the timeout of step 6. The write of step 6
-    // is done in the table either way; its answer is lost or, if the force holds the result
-    // store too, arrives at the release and must be dropped.
+    // Table answers held back from GO until after the timeout of step 6. The result store
+    // answers as usual, so the write of step 6 is stored with its fault and the table port
+    // is free again before the timeout.
     read_counters(baseline);
     hold_table_answers();
     timeout_run(0, 1'b1, TimeoutInStep6, "table answers held back", status);
-    held = (status & SelftestPending) != 0;
-    if (held) $display("FIGURE selftest_timeout table step: PENDING held until the release");
-    else $display("FIGURE selftest_timeout table step: PENDING not held");
-    if (held) begin
-      maint_refused("MAINT while PENDING");
-      enable_after_timeout("table step with PENDING set");
-      reg_write("LG_INJECT_FLIP", 32'h1 << 5);
-      reg_write("LG_INJECT_CTRL", (HostInjectPixel << 8) | 32'h1);
-    end else begin
-      enable_after_timeout("table step");
-    end
+    if (status != TimeoutInStep6)
+      fail($sformatf("table step: SELFTEST_STATUS 0x%08h, PENDING is never set when the result store answers",
+                     status));
+    enable_after_timeout("table step");
     release_table_answers();
-    expect_pending_clear(TimeoutInStep6, "table step, run 0");
-    if (held) begin
-      reg_read("LG_INJECT_CTRL", status);
-      if (!status[0])
-        fail($sformatf("LG_INJECT_CTRL 0x%08h after PENDING cleared, ARM still set expected", status));
-    end
     grown["TABLE_UPDATES"] = 1;
     expect_growth(baseline, grown, "table step timed out");
 
@@ -368,23 +496,15 @@
     expect_only_vectors('{SrcTableError}, "entry 0 read after the table timeout");
     clear_status(32'hFFFF);
 
-    // Once more, then a new self-test started while PENDING may still be set: it waits for
-    // the late answer, which it must not take for one of its own
+    // Once more, then a new self-test
     read_counters(baseline);
     hold_table_answers();
     timeout_run(1, 1'b1, TimeoutInStep6, "table answers held back", status);
-    if ((status & SelftestPending) != 0) begin
-      reg_write("SELFTEST_CTRL", 1);
-      cycles(1000);
-      reg_read("SELFTEST_STATUS", status);
-      if (status != (SelftestBusy | SelftestPending))
-        fail($sformatf("self-test started with PENDING set: SELFTEST_STATUS 0x%08h, BUSY and PENDING expected",
-                       status));
-      release_table_answers();
-    end else begin
-      release_table_answers();
-      reg_write("SELFTEST_CTRL", 1);
-    end
+    if (status != TimeoutInStep6)
+      fail($sformatf("table step, run 1: SELFTEST_STATUS 0x%08h, expected 0x%08h", status,
+                     TimeoutInStep6));
+    release_table_answers();
+    reg_write("SELFTEST_CTRL", 1);
     poll_selftest_done(status, "self-test started after the table timeout");
     $display("FIGURE selftest_timeout self-test started after the table timeout: SELFTEST_STATUS 0x%08h",
              status);
@@ -403,26 +523,18 @@
     host_maintenance("host request after the table timeout");
     frames_after("the table timeout", 1'b1);
 
-    // The host's injection, held back while PENDING was set, is taken by a write of its
-    // pixel in the frames
-    if (held) begin
-      reg_read("LG_INJECT_CTRL", status);
-      if (status[0])
-        fail($sformatf("LG_INJECT_CTRL 0x%08h after the frames, ARM cleared expected", status));
-    end
-
     // Maintenance answers held back: step 0 is taken and done, its answer is lost
     clear_status(32'hFFFF);
     drain_vectors();
     read_counters(baseline);
-    force u_dut.maint_rsp_valid = 1'b0;
+    force u_dut.u_regs.u_selftest.maint_rsp_valid_i = 1'b0;
     for (int run = 0; run < 2; run++) begin
       timeout_run(run, 1'b0, TimeoutInStep0, "maintenance answers held back", status);
       if (status != TimeoutInStep0)
         fail($sformatf("maintenance step: SELFTEST_STATUS 0x%08h, PENDING is set for one cycle at most",
                        status));
     end
-    release u_dut.maint_rsp_valid;
+    release u_dut.u_regs.u_selftest.maint_rsp_valid_i;
     grown.delete();
     expect_growth(baseline, grown, "maintenance step timed out twice");
     enable_after_timeout("maintenance step");
@@ -431,6 +543,7 @@
     // frames left them
     maint_expect(0, 0, MaintDone | MaintCorrected0, pattern, "row 0 after the maintenance timeout",
                  check, syndrome);
+    host_request_timeout();
     maint_read_row(1);
     maint_read_row(2);
 
@@ -446,6 +559,10 @@
     answer_in_cycle(StepBound - 1, SelftestPassed);
     answer_in_cycle(StepBound, TimeoutInStep0);
     selftest_passes("self-test after an answer in the abandoned cycle");
+
+    // A late write of the self-test
+    late_write();
+    selftest_passes("self-test after the late write");
     reg_read("ERRLOG_KIND", status);
     if (status != 0) fail($sformatf("ERRLOG_KIND 0x%08h after the self-tests, empty expected", status));
     frames_after("the maintenance timeout", 1'b0);

@@ -1003,14 +1003,14 @@
     expect_slverr("OFFSET while a frame runs", 1'b1, reg_addr("OFFSET", 3), 12);
     expect_slverr("WALK while a frame runs", 1'b1, reg_addr("WALK", 3), 12);
     expect_slverr("PEAK_K while a frame runs", 1'b1, reg_addr("PEAK_K", 0), 12);
-    expect_slverr("MAINT_ADDR while a frame runs", 1'b1, reg_addr("MAINT_ADDR", 0), 12);
     expect_slverr("SELFTEST_CTRL.GO while a frame runs", 1'b1, reg_addr("SELFTEST_CTRL", 0), 1);
     expect_unchanged("COARSE_SHOTS", 8);
     expect_unchanged("OFFSET", 0, 3);
-    expect_unchanged("MAINT_ADDR", 0);
     expect_unchanged("SELFTEST_STATUS", 0);
-    // MAX_AGE is not idle-only
+    // MAX_AGE and the maintenance registers are not idle-only
     expect_taken("MAX_AGE", 100, 100, 3);
+    expect_taken("MAINT_ADDR", 12, 12);
+    expect_taken("MAINT_ADDR", 0, 0);
     stop_frames();
     drive_markers = 1'b1;
     wait_idle();
