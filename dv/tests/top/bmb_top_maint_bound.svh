@@ -9,8 +9,6 @@
   // cycles apart
   localparam int unsigned MaintHostSlack = 2;
   localparam int unsigned HostRequestBound = 8192;
-  localparam bit [31:0] MaintTimeout = 32'h4;
-  localparam bit [31:0] MaintPending = 32'h8;
   localparam bit [31:0] MaintFlags = 32'h7770;
 
   // Accumulator side of every request, seen on the nets between u_regs and u_accum
