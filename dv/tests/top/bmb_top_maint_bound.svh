@@ -319,11 +319,13 @@
     clear_status(32'hFFFF);
     drain_vectors();
 
-    // The answer is lost on its way to the registers; the accumulator is ready again at once
+    // The answer is lost at the input of the register unit's maintenance logic, so the
+    // accumulator answers as usual and is ready again at once. A force on the net between the
+    // units would reach the accumulator's own output in Verilator and trip its response bound.
     maint_load(TimeoutBank, TimeoutRow, pattern, 24'h0);
-    force u_dut.maint_rsp_valid = 1'b0;
+    force u_dut.u_regs.u_maint.maint_rsp_valid_i = 1'b0;
     timed_out_request(MaintWrite, MaintDone | MaintTimeout, "answer lost");
-    release u_dut.maint_rsp_valid;
+    release u_dut.u_regs.u_maint.maint_rsp_valid_i;
     reg_read("MAINT_STATUS", status);
     if ((status & 32'hF) != (MaintDone | MaintTimeout))
       fail($sformatf("answer lost: MAINT_STATUS 0x%08h after the release, DONE and TIMEOUT expected",
@@ -336,7 +338,7 @@
     // In Verilator the force can reach the accumulator itself, whose assertions would then
     // judge a port that no working block drives, so they are off until the release.
     maint_load(TimeoutBank, TimeoutRow + 1, other, 24'h0);
-    force u_dut.maint_rsp_valid = 1'b0;
+    force u_dut.u_regs.u_maint.maint_rsp_valid_i = 1'b0;
     fork
       begin
         while (!(u_dut.maint_valid && u_dut.maint_ready)) @(posedge clk);
@@ -359,7 +361,7 @@
     if ((status & 32'hF) != (MaintDone | MaintTimeout | MaintPending))
       fail($sformatf("request open: MAINT_STATUS 0x%08h 1,000 cycles into the self-test", status));
     release u_dut.maint_ready;
-    release u_dut.maint_rsp_valid;
+    release u_dut.u_regs.u_maint.maint_rsp_valid_i;
     @(negedge clk);
     if (!$test$plusargs("verilator+noassert")) $asserton;
     for (int poll = 0; poll < 8; poll++) begin
