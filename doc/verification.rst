@@ -1067,10 +1067,11 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
      - skips from index 60 to 85, 90 to 168, 90 to 167, 40 to 109 and 15 to 178; frames 3
        and 8 at index 0 and frame 4 at index 63 after their jump markers, their gaps at
        index 64; frame 1 with 128 cut context entries and 128 records with cause deadline;
-       frame 3 with 9 records estimated and 119 with cause deadline, 12 of them in
-       ``RING_DROP_FIFO``; no context entry and no record for frames 5 and 7; 777 records
-       exact and 247 with cause deadline; ``DEADLINE_MISSES`` 2, ``SHOTS_LOST`` 409,
-       ``DEGRADED_FRAMES`` 8, ``FRAMES`` 10; 16,565 events of cleared or cut halves
+       frame 3 with 9 records estimated and 119 with cause deadline; ``RING_DROP_FULL`` and
+       ``RING_DROP_FIFO`` 0, all 1,024 records in the ring; no context entry and no record
+       for frames 5 and 7; 777 records exact and 247 with cause deadline;
+       ``DEADLINE_MISSES`` 2, ``SHOTS_LOST`` 409, ``DEGRADED_FRAMES`` 8, ``FRAMES`` 10;
+       16,480 events of cleared or cut halves
    * - ``test-top-host_inject``
      - seven cases in frames 0 to 6, each logged with its kind, bank, row, slice, half,
        pixel and frame; syndromes 0x1C (data bit 9 of slice 1), 0x08 (check bit 3), 0x24
@@ -1113,6 +1114,24 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        for a CORRUPT word-0 read, those of a wrong check code one cycle after the answer;
        each restored entry read as its record with no counter moved
      - as specified
+   * - ``test-top-maint_stream``
+     - 18 host requests under both lanes busy, worst 26 cycles from the GO setup edge to the
+       setup edge of the read that saw DONE, worst 23 cycles from the take to the response
+       on ``maint_rsp_valid``; the six reads of the streamed word found counter 3 at 4,095
+       and clip counts from 3,191 to 21,109, each inside the events the word had received
+       (for example 7,286 against 6,882 to 7,316); fine rows read back exact; 33,720 events
+       dropped by the one-bank stream, all counted, 384 records exact. Small build (run on
+       the small simulator, not in ``make test``): 18 requests, worst 22 and 18 cycles
+     - 26 cycles from the GO access phase, 24 from the take
+   * - ``test-top-maint_timeout``
+     - see the note below the table
+     - 8,192 cycles, then DONE and TIMEOUT
+   * - ``test-top-awready_stall``
+     - frame 0: 32 records out before the stall, 33 during its 20,000 cycles (the queue's
+       32 and the one held by the estimator), 31 of them in the ring at its end and all 128
+       after; ``RING_DROP_FULL`` and ``RING_DROP_FIFO`` 0, 384 records exact. Small build
+       (small simulator): 8 before, 24 during, the rest after, none dropped
+     - no record lost
 
 Run time
 ~~~~~~~~
@@ -1471,6 +1490,19 @@ that the request of step 6 allows, because a step begins no later than its reque
 answer given in the last cycle of the bound is
 driven by forcing ``maint_rsp_valid`` high for that one cycle, which the accumulator never
 reads.
+
+``test-top-maint_timeout`` holds the host's answer back at ``u_regs.u_maint.maint_rsp_valid_i``
+as :doc:`registers` (Testing the timeout) prescribes, so every assertion stays on for that
+case. No input there keeps a request open at the accumulator, so for the PENDING case the
+test also forces ``maint_ready`` between the units low once the accumulator has taken the
+request, and turns the design's assertions off from that force to its release. That stands
+for an accumulator that has not answered, which a working block never is. The answer of
+that request is lost rather than given late, so a late host answer is not driven by this
+test. The expiry is judged three cycles either side of the edge that :doc:`registers`
+(Request bound) gives. ``test-top-maint_stream`` runs in the default build only, and it
+writes only fine-half rows that no frame uses at that time, because a write into a counted
+word would change the histogram under the block. ``test-top-ecc`` is not part of the
+trusted ``LOSS`` check, because it places its faults without telling the scoreboard.
 
 The cases of :doc:`design_review` R11 and R12 for the last-good table are in
 ``test-top-sweep_stale`` (a stored bit flipped before the first sweep, reads after each wrap
