@@ -550,10 +550,10 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        its clip count between the clips those give (from zero for the one-bank stream, which
        drops events); per pixel, accepted events equal counts plus ``LOSS``
    * - ``test-top-maint_timeout``
-     - On the idle block, a host write of bank 2 row 100 with ``maint_rsp_valid`` forced low
-       from before GO, then a read of the row. Then a write of row 101 whose request is taken,
-       after which ``maint_ready`` is forced low as well, so the request stays open at the
-       accumulator; writes of every ``MAINT`` register and a self-test start while PENDING is
+     - On the idle block, a host write of bank 2 row 100 with
+       ``u_regs.u_maint.maint_rsp_valid_i`` forced low from before GO, then a read of the row.
+       Then a write of row 101 whose request is taken, after which ``maint_ready`` between the
+       units is forced low as well, so the request stays open at the accumulator; writes of every ``MAINT`` register and a self-test start while PENDING is
        set, both forces released 1,000 cycles into the self-test, the row read, the rows
        cleaned, a self-test and two frames
      - :doc:`registers` (Request bound): BUSY alone 8,189 cycles after the GO setup and
@@ -1124,7 +1124,11 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        the small simulator, not in ``make test``): 18 requests, worst 22 and 18 cycles
      - 26 cycles from the GO access phase, 24 from the take
    * - ``test-top-maint_timeout``
-     - see the note below the table
+     - BUSY alone 8,189 cycles after the GO setup, 0x0000_0006 (answer lost) and
+       0x0000_000E (request open) 8,195 cycles after it, one WATCHDOG vector each,
+       ``WATCHDOGS`` unchanged; six ``MAINT`` writes refused while PENDING; the self-test
+       started while PENDING was set read 0x0000_3F02, and so did the next one; both rows
+       read back as written with DONE alone; 384 records exact
      - 8,192 cycles, then DONE and TIMEOUT
    * - ``test-top-awready_stall``
      - frame 0: 32 records out before the stall, 33 during its 20,000 cycles (the queue's
