@@ -224,6 +224,9 @@ Accepted events equal counts plus losses
    it adds nothing. Every other word must be read with the clip count its events give,
    and ``LOSS`` must equal the pixel's drops plus the sum of those clip counts. The clip
    report of a pixel must leave out the clip count of a spoiled word.
+   ``make test-top-ecc_mid_search`` shows the difference: its pixel 93, whose spoiled word
+   held a clip count of 524,304 in its flipped bits, had that count in ``LOSS`` before the
+   change of :doc:`accumulator` (Scan) and now reads 0, as the scoreboard expects.
 
 Windows come from the same pixel's coarse histogram of the same frame
    Every entry on the ctx channel must equal ``ref_peak`` on that pixel's coarse words as
