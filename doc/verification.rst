@@ -333,8 +333,8 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
    * - ``test-top-registers``
      - Every register and table at its reset value (the error log words NO-SNAPSHOT, then
        zero from the snapshot of the empty log), 56 PSLVERR cases with the unchanged value
-       read back, both sides of every write limit, ``MAX_AGE`` written and read back, the
-       self-test refused while enabled or in a frame, a storm, the full queue and LOST, a
+       read back, both sides of every write limit, ``MAX_AGE`` and ``MAINT_ADDR`` written in
+       a frame and read back, the self-test refused while enabled or in a frame, a storm, the full queue and LOST, a
        vector 0 to 3 cycles before a pop on a full queue
      - :doc:`registers`
    * - ``test-top-small-registers``
@@ -489,28 +489,36 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        every pass bit, the SELF_TEST event and vector, entries 0 and 1 EMPTY and every other
        entry as the model holds it (:doc:`interface`, Self-test)
    * - ``test-top-selftest_timeout``
-     - On the idle block after reset, a self-test with the table answers held back
-       (``lg_rsp_valid`` forced low inside the block from GO on). While PENDING is still
-       set: ``MAINT`` writes, ``CTRL.ENABLE`` written and cleared, ``LG_INJECT`` armed for
-       pixel 100. Then the force released, rows 0 to 2 and entries 0 and 1 read, a second
-       held-back self-test, GO of a third while PENDING is set, the force released 1,000
-       cycles later, a host maintenance write and read of bank 0 row 0 and two frames. Then
-       two self-tests with the maintenance answers held back (``maint_rsp_valid``), rows 0 to
-       2 read, a self-test, a host request, step 0's answer given in its cycle 8,191 and in
-       its cycle 8,192, a self-test and two frames. Of each pair of held-back runs, the first reads
-       ``SELFTEST_STATUS`` in the cycle before the earliest end and the second in the
-       latest first cycle of the end
-     - :doc:`registers` (Step bound and timeout, Late answers, Testing the timeout): BUSY
-       until the second cycle after the step's 8,192nd, then 0x0006_0706 (step 6, with
-       PENDING 0x0006_070E until the release) and 0x0000_0006 (step 0), held until the next
-       GO, ``STATUS.IDLE`` back, one SELF_TEST vector per run and no other; ``MAINT``
-       writes refused and ``CTRL.ENABLE`` taken while PENDING is set, the armed injection
-       kept until a frame writes pixel 100; row 0 corrected with the pattern, after the table
-       timeout row 1 uncorrectable, row 2 an address error, entry 0 CORRUPT and entry 1
-       EMPTY, ``TABLE_UPDATES`` +1 per table timeout; the self-test started while PENDING
-       is set waits and passes; 0x0000_3F02 after every release, zero rows and EMPTY
-       entries, the host's word read back; an answer in cycle 8,191 passes and one in cycle
-       8,192 times out; every record exact
+     - On the idle block after reset, with every assertion of the design on: two self-tests
+       with the table answers held back from the self-test (``u_regs.u_selftest.lg_rsp_valid_i``
+       forced low from GO on), ``CTRL.ENABLE`` written and cleared after the first, rows 0 to
+       2 and entries 0 and 1 read, a third self-test, a host maintenance write and read and
+       two frames. Then two self-tests with the maintenance answers held back from the
+       self-test (``u_regs.u_selftest.maint_rsp_valid_i``), row 0 read, a host read whose
+       answer is held back from the host's maintenance logic (``u_regs.u_maint.maint_rsp_valid_i``)
+       with ``MAINT`` writes tried while BUSY and a late answer driven after the timeout, a
+       self-test, a host request, step 0's answer given in its cycle 8,191 and in its cycle
+       8,192, a self-test, a self-test whose step 0 is held in its wait for the host
+       (``u_regs.u_selftest.host_maint_busy_i``) until its request goes out in the last cycle
+       of its bound, row 0 read, a self-test and two frames. Of each pair of held-back runs,
+       the first reads ``SELFTEST_STATUS`` in the cycle before the earliest end and the second
+       in the latest first cycle of the end
+     - :doc:`registers` (Request bound, Step bound and timeout, Late answers, Testing the
+       timeout): BUSY until the second cycle after the step's 8,192nd, then 0x0006_0706 (step
+       6, PENDING never set) and 0x0000_0006 (step 0), held until the next GO,
+       ``STATUS.IDLE`` back, one SELF_TEST vector per run and no other; row 0 corrected with
+       the pattern, after the table timeout row 1 uncorrectable, row 2 an address error,
+       entry 0 CORRUPT and entry 1 EMPTY, ``TABLE_UPDATES`` +1 per table timeout; host
+       request: ``MAINT_STATUS`` BUSY in its cycle 8,192, 0x0000_0016 (DONE, TIMEOUT and the
+       CORRECTED flag of the read before) from the next cycle with PENDING for one cycle at
+       most, ``MAINT`` writes refused while BUSY, the data registers and flags unchanged by
+       the timeout and the late answer, one WATCHDOG vector and ``WATCHDOGS`` unchanged,
+       TIMEOUT cleared by the next GO; late write: taken by the accumulator in the abandoned
+       cycle and answered after it, 0x0000_0006 once PENDING has cleared, row 0 then corrected
+       in slice 0 with the pattern and a data-bit syndrome (the fault of step 0,
+       ``ref_syndrome_fits``); 0x0000_3F02 after every release, zero rows and EMPTY entries,
+       the host's word read back; an answer in cycle 8,191 passes and one in cycle 8,192
+       times out; every record exact
    * - ``test-top-table_check_count``
      - Frames of 64, 16 and 24 shots fill the table. For pixels 0, 46 and 127 the testbench
        rewrites column 2 of the entry with one record check code bit flipped and a SECDED
@@ -608,7 +616,8 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        and a read, raw writes of the stored code, of one check bit and one data bit flipped
        in each slice, of two data bits in slice 0 and of the code one row bit and one bank
        bit away; a write in the cycle after GO, a write still open when the self-test
-       starts, writes during the self-test and during a frame. Then counts and a clip count
+       starts, writes during the self-test, writes of five ``MAINT`` registers during a frame
+       and their old values written back. Then counts and a clip count
        left by the host in a coarse word of pixel 40 before the first frame, with no events
        of that pixel
      - :doc:`registers` (Maintenance) and :doc:`accumulator` (Maintenance port): DONE with no
@@ -616,7 +625,8 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        vector as syndrome, corrected data and an odd syndrome for a data bit, uncorrectable
        for two, an address error in every slice for a moved code with the syndrome by which
        the two addresses' codes of a zero word differ, PSLVERR and no change for
-       every refused write, the open write done before the self-test and
+       every refused write, each write during the frame taken and read back, the open write
+       done before the self-test and
        ``SELFTEST_STATUS`` 0x3F02; the host's counts in the frame's scan, the context the
        model gives for them, the clip count in ``LOSS``, the word zero after its scan, every
        record exact
@@ -1049,13 +1059,14 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        ``TABLE_CORRECTED`` 8 and ``TABLE_UNCORRECTABLE`` 10 at the end
    * - ``test-top-selftest_timeout``
      - table step: BUSY one cycle before the earliest end (8,242 cycles after BUSY rose),
-       0x0006_070E at the latest end (8,248, step 5 answered 49 cycles after BUSY rose and
-       step 6 sent its request 6 cycles later), PENDING held until the release and
-       0x0006_0706 after it, ``MAINT`` writes refused and ``CTRL.ENABLE`` taken meanwhile,
-       the self-test started while PENDING was set 0x0000_3F02; maintenance step: 0x0000_0009
-       (BUSY and PENDING) 8,192 cycles after BUSY rose and 0x0000_0006 one cycle later; an
-       answer in cycle 8,191 gives 0x0000_3F02 and one in cycle 8,192 0x0000_0006; 768
-       records exact
+       0x0006_0706 at the latest end (8,248, step 5 answered 49 cycles after BUSY rose and
+       step 6 sent its request 6 cycles later), PENDING never set; maintenance step:
+       0x0000_0009 (BUSY and PENDING) 8,192 cycles after BUSY rose and 0x0000_0006 one cycle
+       later; host request: ``MAINT_STATUS`` 0x0000_0011 (BUSY and the earlier CORRECTED)
+       in cycle 8,192 of BUSY and 0x0000_0016 after it, one WATCHDOG vector; late write:
+       taken by the accumulator in the abandoned cycle and answered two cycles later, row 0
+       then 0x0000_0012 with syndrome 0x07 in slice 0; an answer in cycle 8,191 gives 0x0000_3F02 and one in cycle 8,192
+       0x0000_0006; every self-test after a timeout 0x0000_3F02; 768 records exact
      - as specified
    * - ``test-top-table_check_count``
      - 384 stored slices all agreeing with the testbench's code; 3 pixels with 6 cases each,
@@ -1408,19 +1419,24 @@ slice bits ahead of the 7 pixel bits) and first checks it against every stored w
 filled table. The test fails if a single word disagrees.
 
 ``test-top-selftest_timeout`` holds answers back as :doc:`registers` (Testing the timeout)
-describes. In our simulator the force on ``lg_rsp_valid`` also holds the result store, so
-the write of step 6 stays open until the release, and the result store's own assertion
-``a_read_bound`` fires 300 cycles into it. The test therefore turns the design's assertions
-off from that force to its release (Verilator's ``$assertoff`` takes no scope, so all of
-them). The maintenance force never reaches the accumulator, so there the abandoned request
-is closed at the timeout, and a maintenance request still open after a timeout is not
-tested. Step 6 begins in the cycle after the check of step 5, which the Registers document
-does not tie to a cycle of step 5's answer. So the test expects BUSY up to the cycle before
-the earliest end that step 5's answer allows, and the final status from the latest end
-that the request of step 6 allows, because a step begins no later than its request. An
-answer given in the last cycle of the bound is
-driven by forcing ``maint_rsp_valid`` high for that one cycle, which the accumulator never
-reads.
+describes, at inputs inside the register unit that only the self-test or the host's
+maintenance logic reads. The result store and the accumulator answer as usual, and every
+assertion of the design stays on. Step 6 begins in the cycle after the check of step 5,
+which the Registers document does not tie to a cycle of step 5's answer. So the test expects
+BUSY up to the cycle before the earliest end that step 5's answer allows, and the final
+status from the latest end that the request of step 6 allows, because a step begins no later
+than its request. An answer given in the last cycle of the bound is driven by forcing the
+self-test's ``maint_rsp_valid_i`` high for that one cycle.
+
+The late write needs a request that the accumulator takes in the abandoned cycle. The
+Registers document does not say how many cycles after the wait for the host step 0 sends
+its request, so the test releases ``host_maint_busy_i`` three cycles before the abandoned
+cycle, which is what the present self-test needs, and then checks on the nets between the
+units that the request was taken no later than the abandoned cycle and answered after it.
+The test fails if it was not. The late answer of the host case is a one-cycle force of the
+host logic's ``maint_rsp_valid_i``, and the accumulator's response bus then still holds the
+answer to the timed-out read, so a late answer that was taken would change the data
+registers.
 
 The cases of :doc:`design_review` R11 and R12 for the last-good table are in
 ``test-top-sweep_stale`` (a stored bit flipped before the first sweep, reads after each wrap
@@ -1870,10 +1886,11 @@ M0031 to M0033 were drawn from the self-test's new lines with ``--since``. M0032
 first named ``test-top-selftest``, which never reaches a timeout, and now name the timeout
 test. M0032 stops the step counter, and the timeout test kills it when DONE never comes.
 In a mutation run on a loaded machine that took 965 s, because the test went on after the
-missing DONE until its cycle watchdog. It now ends at the first missing DONE. M0033 drops the self-test's own injection while an
-abandoned request is pending. It survives the timeout test, which turns the design's
-assertions off while it holds the table answer and does not judge the late write's fault,
-and it is listed in ``dv/mutants/known_survivors.tsv``.
+missing DONE until its cycle watchdog. It now ends at the first missing DONE. M0033 drops the
+self-test's own injection while an abandoned request is pending. The timeout test kills it
+since it keeps the design's assertions on and reaches a late write of step 0: the
+self-test's assertion that its injections stay armed while PENDING is set fails, and the
+late write is stored without its fault.
 
 M0015 removes the reset of the sequencer's scan tracker. It shows only when the power-up
 state leaves the tracker running with no scan seen and the scan engine idle, which the

@@ -318,6 +318,7 @@
     longint unsigned setup;
     longint unsigned busy_from;
     bit [31:0] after = MaintDone | MaintTimeout | MaintCorrected0;
+    int unsigned no_sources[$];
 
     maint_load(0, 0, loaded, 24'h0);
     clear_status(32'hFFFF);
@@ -325,42 +326,45 @@
     reg_read("WATCHDOGS", baseline_watchdogs);
     force u_dut.u_regs.u_maint.maint_rsp_valid_i = 1'b0;
 
-    // MAINT_CTRL takes no wait state, so BUSY reads 1 from setup + 2
-    setup = cycle + 4;
-    maint_takes.delete();
-    maint_answers.delete();
-    sync_before(setup);
-    apb.transfer(1'b1, reg_addr("MAINT_CTRL", 0), MaintGo, 4'hF, word, slverr, 1'b1);
-    if (slverr) fail("host timeout: MAINT_CTRL.GO refused on an idle block");
-    if (apb.last_setup_cycle != setup)
-      fail($sformatf("host timeout: GO set up at edge %0d, planned %0d", apb.last_setup_cycle,
-                     setup));
-    busy_from = setup + 2;
-    reg_read("MAINT_STATUS", status);
-    if (status != (MaintBusy | MaintCorrected0))
-      fail($sformatf("host timeout: MAINT_STATUS 0x%08h straight after GO, expected 0x%08h",
-                     status, MaintBusy | MaintCorrected0));
-    maint_refused("host timeout: MAINT while BUSY");
+    // Run 0 reads in cycle 8,192 of BUSY, run 1 in the cycle after it. MAINT_CTRL takes no
+    // wait state, so BUSY reads 1 from setup + 2.
+    for (int run = 0; run < 2; run++) begin
+      string label = $sformatf("host timeout, run %0d", run);
+      setup = cycle + 4;
+      maint_takes.delete();
+      maint_answers.delete();
+      sync_before(setup);
+      apb.transfer(1'b1, reg_addr("MAINT_CTRL", 0), MaintGo, 4'hF, word, slverr, 1'b1);
+      if (slverr) fail({label, ": MAINT_CTRL.GO refused on an idle block"});
+      if (apb.last_setup_cycle != setup)
+        fail($sformatf("%s: GO set up at edge %0d, planned %0d", label, apb.last_setup_cycle,
+                       setup));
+      busy_from = setup + 2;
+      reg_read("MAINT_STATUS", status);
+      if (status != (MaintBusy | MaintCorrected0))
+        fail($sformatf("%s: MAINT_STATUS 0x%08h straight after GO, expected 0x%08h", label,
+                       status, MaintBusy | MaintCorrected0));
+      if (run == 0) maint_refused({label, ": MAINT while BUSY"});
 
-    read_exactly_at(busy_from + StepBound - 1, "MAINT_STATUS", status);
-    $display("FIGURE selftest_timeout host request: cycle %0d of BUSY reads MAINT_STATUS 0x%08h",
-             StepBound, status);
-    if (status != (MaintBusy | MaintCorrected0))
-      fail($sformatf("host timeout: MAINT_STATUS 0x%08h in cycle %0d of BUSY, BUSY expected",
-                     status, StepBound));
-    read_exactly_at(busy_from + StepBound, "MAINT_STATUS", status);
-    $display("FIGURE selftest_timeout host request: the next cycle reads MAINT_STATUS 0x%08h",
-             status);
-    if ((status & ~MaintPending) != after)
-      fail($sformatf("host timeout: MAINT_STATUS 0x%08h after the bound, expected 0x%08h with or without PENDING",
-                     status, after));
-    reg_read("MAINT_STATUS", status);
-    if (status != after)
-      fail($sformatf("host timeout: MAINT_STATUS 0x%08h, PENDING is set for one cycle at most",
-                     status));
-    if (maint_takes.size() != 1 || maint_answers.size() != 1)
-      fail($sformatf("host timeout: %0d requests taken and %0d answered by the accumulator, one each expected",
-                     maint_takes.size(), maint_answers.size()));
+      read_exactly_at(busy_from + StepBound - 1 + run, "MAINT_STATUS", status);
+      $display("FIGURE selftest_timeout %s: cycle %0d of BUSY reads MAINT_STATUS 0x%08h", label,
+               StepBound + run, status);
+      if (run == 0 && status != (MaintBusy | MaintCorrected0))
+        fail($sformatf("%s: MAINT_STATUS 0x%08h in cycle %0d of BUSY, BUSY expected", label,
+                       status, StepBound));
+      if (run == 1 && (status & ~MaintPending) != after)
+        fail($sformatf("%s: MAINT_STATUS 0x%08h after the bound, expected 0x%08h with or without PENDING",
+                       label, status, after));
+      reg_read("MAINT_STATUS", status);
+      if (status != after)
+        fail($sformatf("%s: MAINT_STATUS 0x%08h, expected 0x%08h (PENDING for one cycle at most)",
+                       label, status, after));
+      if (maint_takes.size() != 1)
+        fail($sformatf("%s: %0d requests taken by the accumulator, one expected", label,
+                       maint_takes.size()));
+      expect_only_vectors('{SrcWatchdog}, label);
+      clear_status(32'hFFFF);
+    end
 
     // A late answer changes nothing
     force u_dut.u_regs.u_maint.maint_rsp_valid_i = 1'b1;
@@ -383,8 +387,7 @@
       fail($sformatf("host timeout: data registers 0x%020h, 0x%020h as loaded expected", data,
                      loaded));
 
-    expect_only_vectors('{SrcWatchdog}, "host timeout");
-    clear_status(32'hFFFF);
+    expect_only_vectors(no_sources, "host timeout, late answer");
     reg_read("WATCHDOGS", word);
     if (word != baseline_watchdogs)
       fail($sformatf("host timeout: WATCHDOGS 0x%08h, 0x%08h before", word, baseline_watchdogs));
