@@ -1887,10 +1887,11 @@ first named ``test-top-selftest``, which never reaches a timeout, and now name t
 test. M0032 stops the step counter, and the timeout test kills it when DONE never comes.
 In a mutation run on a loaded machine that took 965 s, because the test went on after the
 missing DONE until its cycle watchdog. It now ends at the first missing DONE. M0033 drops the
-self-test's own injection while an abandoned request is pending. The timeout test kills it
-since it keeps the design's assertions on and reaches a late write of step 0: the
-self-test's assertion that its injections stay armed while PENDING is set fails, and the
-late write is stored without its fault.
+self-test's own injection while an abandoned request is pending. The timeout test now keeps
+the design's assertions on and reaches a late write of step 0, which the mutant would store
+without its fault, and the self-test's assertion that its injections stay armed while
+PENDING is set would fail. The row has not been run against this test yet, so it stays in
+``dv/mutants/known_survivors.tsv`` until a ``make mutants`` run gives its verdict.
 
 M0015 removes the reset of the sequencer's scan tracker. It shows only when the power-up
 state leaves the tracker running with no scan seen and the scan engine idle, which the
