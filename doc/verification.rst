@@ -1888,9 +1888,10 @@ test. M0032 stops the step counter, and the timeout test kills it when DONE neve
 In a mutation run on a loaded machine that took 965 s, because the test went on after the
 missing DONE until its cycle watchdog. It now ends at the first missing DONE. M0033 drops the
 self-test's own injection while an abandoned request is pending. The timeout test now keeps
-the design's assertions on and reaches a late write of step 0, which the mutant would store
-without its fault, and the self-test's assertion that its injections stay armed while
-PENDING is set would fail. The row has not been run against this test yet, so it stays in
+the design's assertions on and reaches a late write of step 0, with PENDING set for two
+cycles in the present design. Under the mutant the self-test's assertion that its injections
+stay armed while PENDING is set would then fail, and a late write done after the first of
+those cycles would be stored without its fault. The row has not been run against this test yet, so it stays in
 ``dv/mutants/known_survivors.tsv`` until a ``make mutants`` run gives its verdict.
 
 M0015 removes the reset of the sequencer's scan tracker. It shows only when the power-up
