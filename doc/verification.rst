@@ -226,7 +226,12 @@ Accepted events equal counts plus losses
    report of a pixel must leave out the clip count of a spoiled word.
    ``make test-top-ecc_mid_search`` shows the difference: its pixel 93, whose spoiled word
    held a clip count of 524,304 in its flipped bits, had that count in ``LOSS`` before the
-   change of :doc:`accumulator` (Scan) and now reads 0, as the scoreboard expects.
+   change of :doc:`accumulator` (Scan) and now reads 0, as the scoreboard expects. The
+   check found ``LOSS`` exact for every pixel in ``make test-top-inject_single``,
+   ``make test-top-inject_double`` (1,395 flagged pixel scans), ``make
+   test-top-inject_address_0`` (4,047) and the small build's ``ecc_mid_search``,
+   ``inject_single`` and ``inject_double`` (1,406). The wide build's campaigns and
+   ``test-top-inject_address_1`` to ``_7`` were not run with it.
 
 Windows come from the same pixel's coarse histogram of the same frame
    Every entry on the ctx channel must equal ``ref_peak`` on that pixel's coarse words as
