@@ -1015,14 +1015,14 @@
     expect_slverr("OFFSET while a frame runs", 1'b1, reg_addr("OFFSET", 3), 12);
     expect_slverr("WALK while a frame runs", 1'b1, reg_addr("WALK", 3), 12);
     expect_slverr("PEAK_K while a frame runs", 1'b1, reg_addr("PEAK_K", 0), 12);
-    expect_slverr("MAINT_ADDR while a frame runs", 1'b1, reg_addr("MAINT_ADDR", 0), 12);
     expect_slverr("SELFTEST_CTRL.GO while a frame runs", 1'b1, reg_addr("SELFTEST_CTRL", 0), 1);
     expect_unchanged("COARSE_SHOTS", 8);
     expect_unchanged("OFFSET", 0, 3);
-    expect_unchanged("MAINT_ADDR", 0);
     expect_unchanged("SELFTEST_STATUS", 0);
-    // MAX_AGE is not idle-only
+    // MAX_AGE and the maintenance registers are not idle-only
     expect_taken("MAX_AGE", 100, 100, 3);
+    expect_taken("MAINT_ADDR", 12, 12);
+    expect_taken("MAINT_ADDR", 0, 0);
     stop_frames();
     drive_markers = 1'b1;
     wait_idle();
@@ -1430,6 +1430,9 @@
       "selftest_timeout": test_selftest_timeout();
       "table_check_count": test_table_check_count();
       "step": test_step();
+      "maint_stream": test_maint_stream();
+      "maint_timeout": test_maint_timeout();
+      "awready_stall": test_awready_stall();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
