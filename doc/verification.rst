@@ -1063,7 +1063,8 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        step 6 sent its request 6 cycles later), PENDING never set; maintenance step:
        0x0000_0009 (BUSY and PENDING) 8,192 cycles after BUSY rose and 0x0000_0006 one cycle
        later; host request: ``MAINT_STATUS`` 0x0000_0011 (BUSY and the earlier CORRECTED)
-       in cycle 8,192 of BUSY and 0x0000_0016 after it, one WATCHDOG vector; late write:
+       in cycle 8,192 of BUSY, 0x0000_001E (PENDING for one cycle) in cycle 8,193 and
+       0x0000_0016 after it, one WATCHDOG vector per run; late write:
        taken by the accumulator in the abandoned cycle and answered two cycles later, row 0
        then 0x0000_0012 with syndrome 0x07 in slice 0; an answer in cycle 8,191 gives 0x0000_3F02 and one in cycle 8,192
        0x0000_0006; every self-test after a timeout 0x0000_3F02; 768 records exact
