@@ -1888,12 +1888,13 @@ first named ``test-top-selftest``, which never reaches a timeout, and now name t
 test. M0032 stops the step counter, and the timeout test kills it when DONE never comes.
 In a mutation run on a loaded machine that took 965 s, because the test went on after the
 missing DONE until its cycle watchdog. It now ends at the first missing DONE. M0033 drops the
-self-test's own injection while an abandoned request is pending. The timeout test now keeps
-the design's assertions on and reaches a late write of step 0, with PENDING set for two
-cycles in the present design. Under the mutant the self-test's assertion that its injections
-stay armed while PENDING is set would then fail, and a late write done after the first of
-those cycles would be stored without its fault. The row has not been run against this test yet, so it stays in
-``dv/mutants/known_survivors.tsv`` until a ``make mutants`` run gives its verdict.
+self-test's own injection while an abandoned request is pending, and by the same change
+leaves it armed after a timeout without PENDING. The timeout test now keeps the design's
+assertions on, and ``make mutants MUTANT_IDS=M0033`` kills the row in the first table-step
+timeout, where the self-test's assertion that both injections are disarmed once it is
+neither busy nor pending fails. The test also reaches a late write of step 0 (PENDING set
+for two cycles) and checks that it carries its fault. Whether that check alone would kill
+the row was not measured.
 
 M0015 removes the reset of the sequencer's scan tracker. It shows only when the power-up
 state leaves the tracker running with no scan seen and the scan engine idle, which the
