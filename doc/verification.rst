@@ -1151,7 +1151,8 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        step 6 sent its request 6 cycles later), PENDING never set; maintenance step:
        0x0000_0009 (BUSY and PENDING) 8,192 cycles after BUSY rose and 0x0000_0006 one cycle
        later; host request: ``MAINT_STATUS`` 0x0000_0011 (BUSY and the earlier CORRECTED)
-       in cycle 8,192 of BUSY and 0x0000_0016 after it, one WATCHDOG vector; late write:
+       in cycle 8,192 of BUSY, 0x0000_001E (PENDING for one cycle) in cycle 8,193 and
+       0x0000_0016 after it, one WATCHDOG vector per run; late write:
        taken by the accumulator in the abandoned cycle and answered two cycles later, row 0
        then 0x0000_0012 with syndrome 0x07 in slice 0; an answer in cycle 8,191 gives 0x0000_3F02 and one in cycle 8,192
        0x0000_0006; every self-test after a timeout 0x0000_3F02; 768 records exact
@@ -2011,12 +2012,13 @@ first named ``test-top-selftest``, which never reaches a timeout, and now name t
 test. M0032 stops the step counter, and the timeout test kills it when DONE never comes.
 In a mutation run on a loaded machine that took 965 s, because the test went on after the
 missing DONE until its cycle watchdog. It now ends at the first missing DONE. M0033 drops the
-self-test's own injection while an abandoned request is pending. The timeout test now keeps
-the design's assertions on and reaches a late write of step 0, with PENDING set for two
-cycles in the present design. Under the mutant the self-test's assertion that its injections
-stay armed while PENDING is set would then fail, and a late write done after the first of
-those cycles would be stored without its fault. The row has not been run against this test yet, so it stays in
-``dv/mutants/known_survivors.tsv`` until a ``make mutants`` run gives its verdict.
+self-test's own injection while an abandoned request is pending, and by the same change
+leaves it armed after a timeout without PENDING. The timeout test now keeps the design's
+assertions on, and ``make mutants MUTANT_IDS=M0033`` kills the row in the first table-step
+timeout, where the self-test's assertion that both injections are disarmed once it is
+neither busy nor pending fails. The test also reaches a late write of step 0 (PENDING set
+for two cycles) and checks that it carries its fault. Whether that check alone would kill
+the row was not measured.
 
 M0015 removes the reset of the sequencer's scan tracker. It shows only when the power-up
 state leaves the tracker running with no scan seen and the scan engine idle, which the
