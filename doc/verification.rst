@@ -363,7 +363,7 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
      - range within 2 mm in every build
    * - ``test-top-registers``
      - Every register and table at its reset value (the error log words NO-SNAPSHOT, then
-       zero from the snapshot of the empty log), 56 PSLVERR cases with the unchanged value
+       zero from the snapshot of the empty log), 68 PSLVERR cases with the unchanged value
        read back, both sides of every write limit, ``MAX_AGE`` and ``MAINT_ADDR`` written in
        a frame and read back, the self-test refused while enabled or in a frame, a storm, the full queue and LOST, a
        vector 0 to 3 cycles before a pop on a full queue
@@ -845,7 +845,7 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        in the others
      - 0 drops for every named stream
    * - ``test-top-turnaround``
-     - 8,226 cycles for 128 pixels
+     - 8,229 cycles for 128 pixels
      - at most 16,384
    * - ``test-top-two_bin``
      - windows at the specified bases in both frames (6368/6496, 0/128, 16128/16256); ranges
@@ -2536,12 +2536,16 @@ took 188 s and ``make mutant-proofs`` proved both rows (238 s and 159 s) on thei
 the test stage is the critical path, and at about 4,800 s of compiles and 8,900 s of tests
 it alone needs more than half an hour of eight cores.
 
-That run came before the build sorted its files by class (Optimization by file class) and
-before the top-level mutation rows shared one simulator (Mutation rows), and neither change
-has been through ``.ci/run`` yet. The small and wide builds now compile in 499 s and 518 s
-of CPU time (``make build-top-1`` and ``make build-top-2``, ``NPROC=2 COVERAGE=1``), so the
-three top-level compiles take about 1,500 s of CPU time instead of about 5,400 s, against 5
-to 7% more for the top-level tests.
+The arrangement with the files sorted by class (Optimization by file class) and the
+top-level mutation rows sharing one simulator (Mutation rows) then ran as a whole on a fresh
+clone with an empty HOME, eight cores, with 85 tests and 39 rows. It took 3,261 s: lint
+10 s, test 1,789 s, coverage 7 s, elab 16 s, formal 181 s and mutant-proofs 199 s, and the
+mutant rows ended 3,228 s after the start (6,741 s of CPU, 34 killed, 2 proved, 2 waived
+by argument, 1 survivor, M0034, then listed as known). The six builds were done after
+379 s, each top-level compile at 540 s of CPU, and the tests took 11,329 s of CPU. The test
+stage is no longer the critical path. The mutant rows are, and most of their time goes to
+the ten accumulator rows, each of which compiles the accumulator's testbench in all three
+builds (about 480 s a row at the lowest priority beside the tests).
 
 The ``-Wall`` pass waives SYNCASYNCNET, because every assertion's ``disable iff (!rst_ni)``
 reads the reset synchronously. The reset-use pass (``lint-reset-<build>``) defines
