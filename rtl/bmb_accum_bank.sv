@@ -582,28 +582,6 @@ module bmb_accum_bank
   ));
 
   // Reference model of the word: saturating counters, overflow into the saturating clip
-  function automatic logic [DataBits-1:0] model_add(
-      logic [DataBits-1:0] word, logic [CountersPerWord-1:0][IncBits-1:0] inc);
-    logic [DataBits-1:0] result;
-    longint clip;
-    longint sum;
-    result = word;
-    clip = longint'(word[ClipLsb+:ClipBits]);
-    for (int c = 0; c < CountersPerWord; c++) begin
-      sum = longint'(word[c*CounterBits+:CounterBits]) + longint'(inc[c]);
-      if (sum > longint'(CounterMax)) begin
-        clip += sum - longint'(CounterMax);
-        sum = longint'(CounterMax);
-      end
-      result[c*CounterBits+:CounterBits] = CounterBits'(sum);
-    end
-    if (clip > longint'(ClipMax)) begin
-      clip = longint'(ClipMax);
-    end
-    result[ClipLsb+:ClipBits] = ClipBits'(clip);
-    return result;
-  endfunction
-
   function automatic logic [DataBits-1:0] model_add_delta(logic [DataBits-1:0] word,
                                                          delta_t delta);
     logic [DataBits-1:0] result;
@@ -624,6 +602,11 @@ module bmb_accum_bank
     end
     result[ClipLsb+:ClipBits] = ClipBits'(clip);
     return result;
+  endfunction
+
+  function automatic logic [DataBits-1:0] model_add(
+      logic [DataBits-1:0] word, logic [CountersPerWord-1:0][IncBits-1:0] inc);
+    return model_add_delta(word, widen(widen_push(inc)));
   endfunction
 
   function automatic longint word_total(logic [DataBits-1:0] word);

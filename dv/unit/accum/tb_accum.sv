@@ -567,6 +567,18 @@ module tb_accum
   end
 
   // Sequences
+  // Every word of one bank, over all pixels, for the one-bank stream
+  function automatic void set_bank_words(int bank);
+    bank_pixels.delete();
+    bank_words.delete();
+    for (int pixel = 0; pixel < Pixels; pixel++) begin
+      for (int group = 0; group < Words / 8; group++) begin
+        bank_pixels.push_back(pixel);
+        bank_words.push_back(group * 8 + (bank ^ tb_bank(pixel, group * 8)));
+      end
+    end
+  endfunction
+
   task automatic wait_cycles(int count);
     repeat (count) @(posedge clk);
   endtask
@@ -995,14 +1007,7 @@ module tb_accum
     run_stream(StreamRandom, 4000);
     drain_halves(2'b10);
     reset_stats();
-    bank_pixels.delete();
-    bank_words.delete();
-    for (int pixel = 0; pixel < Pixels; pixel++) begin
-      for (int group = 0; group < Words / 8; group++) begin
-        bank_pixels.push_back(pixel);
-        bank_words.push_back(group * 8 + (0 ^ tb_bank(pixel, group * 8)));
-      end
-    end
+    set_bank_words(0);
     stream_half   = 0;
     stream_step   = 0;
     stream_pairs  = 1 << 30;
@@ -1465,14 +1470,7 @@ module tb_accum
     // rows of the same bank
     reset_stats();
     max_maint_latency = 0;
-    bank_pixels.delete();
-    bank_words.delete();
-    for (int p = 0; p < Pixels; p++) begin
-      for (int group = 0; group < Words / 8; group++) begin
-        bank_pixels.push_back(p);
-        bank_words.push_back(group * 8 + (bank ^ tb_bank(p, group * 8)));
-      end
-    end
+    set_bank_words(bank);
     stream_half   = 0;
     stream_step   = 0;
     stream_pairs  = 1 << 30;
@@ -1631,14 +1629,7 @@ module tb_accum
     int scan_cycles;
     int worst = 0;
     reset_stats();
-    bank_pixels.delete();
-    bank_words.delete();
-    for (int p = 0; p < Pixels; p++) begin
-      for (int group = 0; group < Words / 8; group++) begin
-        bank_pixels.push_back(p);
-        bank_words.push_back(group * 8 + (0 ^ tb_bank(p, group * 8)));
-      end
-    end
+    set_bank_words(0);
     stream_half   = 0;
     stream_step   = 0;
     stream_mode   = StreamBank;
