@@ -148,7 +148,7 @@ synth:
 # Layout of each unit through the OpenROAD flow, from synthesis to detailed routing, with
 # timing at the slow and the fast corner. UNIT picks one unit, otherwise every unit in
 # PNR_UNITS runs in turn. Reports go to $(BUILD)/pnr/<unit>/pnr_report.txt.
-PNR_UNITS ?= bmb_regs bmb_peak bmb_fine bmb_seq bmb_result bmb_ingress bmb_accum
+PNR_UNITS ?= bmb_regs bmb_peak bmb_fine bmb_seq bmb_result bmb_ingress bmb_accum_bank
 UNIT      ?=
 NUM_CORES ?= 2
 

@@ -42,6 +42,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # left to ABC
 export ADDER_MAP_FILE =
 
+# Units of more than 40,000 cells in make synth are laid out at the small build, and the
+# accumulator as one of its banks (bmb_accum_bank, bank 0, with its three macros)
+BMB_SMALL_UNITS = bmb_ingress bmb_fine bmb_result bmb_regs
+ifneq ($(filter $(BMB_UNIT),$(BMB_SMALL_UNITS)),)
+export VERILOG_TOP_PARAMS = Cfg bmb_pkg::CfgSmall
+endif
+
 # A small unit is sized by its pins rather than its cells
 BMB_UTILIZATION_bmb_seq = 15
 export CORE_UTILIZATION ?= $(or $(BMB_UTILIZATION_$(BMB_UNIT)),40)
