@@ -97,6 +97,13 @@ module tb_accum
   int      errors = 0;
   longint  cycle = 0;
 
+  // Maintenance takes and answers as the port shows them
+  int         maint_takes = 0;
+  int         maint_answers = 0;
+  longint     maint_take_cycle = 0;
+  longint     maint_answer_cycle = 0;
+  maint_rsp_t maint_answer;
+
   function automatic void fail(string message);
     errors++;
     if (errors <= 20) $display("  error at cycle %0d: %s", cycle, message);
@@ -539,6 +546,16 @@ module tb_accum
       if (scan_cmd.stop && scan_checking) scan_stopped = 1;
       if (clip_valid) check_clip(clip);
       if (ecc_valid) ecc_log.push_back(ecc);
+      if (maint_valid && maint_ready) begin
+        maint_takes++;
+        maint_take_cycle = cycle;
+      end
+      if (maint_rsp_valid) begin
+        if (maint_answers >= maint_takes) fail("maintenance response without a request");
+        maint_answers++;
+        maint_answer_cycle = cycle;
+        maint_answer = maint_rsp;
+      end
 
       // New events join their lane queue, which had no room if it was full at the start of
       // the cycle, as in the ingress whose skid buffer ready is registered
@@ -1663,6 +1680,431 @@ module tb_accum
            "48 starts under the one-bank stream, 3 in each phase, max slot wait %0d", worst));
   endtask
 
+  // Maintenance timing from the port: the bank sees a request in the cycle after it is taken,
+  // a write is answered in the cycle after its grant and a read four cycles after it
+  int slot_residue = -1;
+  int window_requests = 0;
+  int window_late = 0;
+
+  task automatic maint_timed(bit write, bit raw, int bank, int row, logic [MaintDataBits-1:0] data,
+                             logic [MaintSlicesMax-1:0][7:0] check, output maint_rsp_t rsp,
+                             output longint taken, output longint granted);
+    int takes = maint_takes;
+    int answers = maint_answers;
+    longint deadline = cycle + WaitLimit;
+    maint_valid <= 1'b1;
+    maint_req <= '{
+        write: write,
+        raw: raw,
+        bank: BankBits'(bank),
+        row: RowMaxBits'(row),
+        data: data,
+        check: check
+    };
+    wait (maint_takes != takes || cycle > deadline);
+    maint_valid <= 1'b0;
+    wait (maint_answers != answers || cycle > deadline);
+    if (maint_answers == answers) begin
+      $display("TB_ACCUM FAIL watchdog: maintenance request not answered");
+      $fatal(1);
+    end
+    rsp = maint_answer;
+    taken = maint_take_cycle;
+    granted = maint_answer_cycle - (write ? 1 : 4);
+    if (maint_answer_cycle - taken > MaintBound) begin
+      fail($sformatf("maintenance response after %0d cycles, bound %0d",
+                     maint_answer_cycle - taken, MaintBound));
+    end
+  endtask
+
+  function automatic logic [MaintSlicesMax-1:0][7:0] word_code(int bank, int row,
+                                                             logic [MaintDataBits-1:0] data);
+    logic [MaintSlicesMax-1:0][7:0] code = '0;
+    int fold = (bank << RowBits) | row;
+    for (int slice = 0; slice < Slices; slice++) begin
+      code[slice] = 8'(tb_check(slice_of(data, slice), fold));
+    end
+    return code;
+  endfunction
+
+  // A read of data stored under these check bits, with a flipped check bit at most per slice
+  function automatic bit answer_is(maint_rsp_t rsp, int bank, int row,
+                                   logic [MaintDataBits-1:0] data,
+                                   logic [MaintSlicesMax-1:0][7:0] stored);
+    logic [MaintSlicesMax-1:0][7:0] code = word_code(bank, row, data);
+    logic [7:0] syndrome;
+    if (rsp.data != data) return 0;
+    for (int slice = 0; slice < MaintSlicesMax; slice++) begin
+      syndrome = stored[slice] ^ code[slice];
+      if (rsp.check[slice] != stored[slice] || rsp.syndrome[slice] != syndrome) return 0;
+      if (rsp.corrected[slice] != (syndrome != 0) || rsp.uncorrectable[slice]
+          || rsp.address[slice])
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic accum_sb::word_t random_word();
+    accum_sb::word_t value;
+    foreach (value.count[c]) value.count[c] = $urandom % (1 << CounterBits);
+    value.count[0] |= 1;
+    value.clip = $urandom % (1 << ClipBits);
+    return value;
+  endfunction
+
+  function automatic longint next_slot(longint from);
+    return from + longint'((slot_residue - int'(from % SlotPeriod) + SlotPeriod) % SlotPeriod);
+  endfunction
+
+  // A request first seen in phases 5 to 8 may miss that slot and wait for the next one. With
+  // a clear writing every cycle the grant comes in the slot; behind a scan it may come earlier.
+  function automatic void check_slot(string what, longint taken, longint granted, bit exact);
+    longint seen = taken + 1;
+    longint first;
+    longint last;
+    if (slot_residue < 0) begin
+      if (!exact) begin
+        fail($sformatf("%s: no maintenance slot found yet", what));
+        return;
+      end
+      slot_residue = int'(granted % SlotPeriod);
+    end
+    first = next_slot(seen);
+    last  = (first - seen < 4) ? first + SlotPeriod : first;
+    if (exact && first - seen < 4) begin
+      window_requests++;
+      if (granted != first) window_late++;
+    end
+    if (exact && (granted % SlotPeriod != longint'(slot_residue) || granted < first
+        || granted > last)) begin
+      fail($sformatf("%s taken in cycle %0d granted in cycle %0d, slot expected at %0d or %0d",
+                     what, taken, granted, first, last));
+    end
+    if (!exact && (granted < seen || granted > last)) begin
+      fail($sformatf("%s taken in cycle %0d granted in cycle %0d, outside %0d to %0d", what,
+                     taken, granted, seen, last));
+    end
+  endfunction
+
+  function automatic void check_idle_grant(string what, longint taken, longint granted);
+    if (granted != taken + 1) begin
+      fail($sformatf("%s on an idle port taken in cycle %0d granted in cycle %0d", what, taken,
+                     granted));
+    end
+  endfunction
+
+  // Every bank, normal and raw writes and reads, each access kind taken in all 16 phases
+  task automatic test_maint_idle();
+    int first_error = errors;
+    int scan_cycles;
+    int accesses = 0;
+    int missing = 0;
+    logic [SlotPeriod-1:0] phases[Banks][3];
+    logic [MaintDataBits-1:0] data;
+    logic [MaintSlicesMax-1:0][7:0] code;
+    accum_sb::word_t value;
+    maint_rsp_t rsp;
+    longint taken;
+    longint granted;
+    bit half;
+    int pixel;
+    int word;
+    int row;
+    int target;
+    foreach (phases[bank, kind]) phases[bank][kind] = '0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      for (int offset = 0; offset < SlotPeriod; offset++) begin
+        row = int'($urandom % (2 * RowsPerHalf));
+        tb_word_at(bank, row, half, pixel, word);
+        for (int step = 0; step < 4; step++) begin
+          target = (offset + 5 * step) % SlotPeriod;
+          while ((cycle + 1) % SlotPeriod != longint'(target)) @(posedge clk);
+          case (step)
+            0, 2: begin
+              value = random_word();
+              data  = pack_word(value);
+              code  = word_code(bank, row, data);
+              maint_timed(1, step == 2, bank, row, data, (step == 2) ? code : '0, rsp, taken,
+                          granted);
+              sb.set(half, pixel, word, value);
+              phases[bank][step/2][taken%SlotPeriod] = 1'b1;
+              check_idle_grant((step == 2) ? "raw write" : "normal write", taken, granted);
+            end
+            default: begin
+              maint_timed(0, 0, bank, row, '0, '0, rsp, taken, granted);
+              phases[bank][2][taken%SlotPeriod] = 1'b1;
+              check_idle_grant("read", taken, granted);
+              if (!answer_is(rsp, bank, row, data, code)) begin
+                fail($sformatf("idle read of bank %0d row %0d", bank, row));
+              end
+            end
+          endcase
+          accesses++;
+        end
+      end
+    end
+    foreach (phases[bank, kind]) missing += SlotPeriod - $countones(phases[bank][kind]);
+    if (missing != 0) fail($sformatf("%0d bank, kind and phase combinations not taken", missing));
+    run_scan(0, 0, -1, scan_cycles);
+    run_scan(1, 0, -1, scan_cycles);
+    report("maintenance, idle port", first_error, $sformatf(
+           "%0d accesses over %0d banks in all %0d phases, writes answered 2 and reads 5 cycles after the take",
+           accesses, Banks, SlotPeriod));
+  endtask
+
+  // Accesses sent to each bank while a clear runs, rows of the other half and of the half
+  // being cleared
+  typedef enum int {
+    OtherWrite,
+    OtherRead,
+    OtherRaw,
+    OtherReadBack,
+    ClearedRead,
+    ClearedWrite,
+    ClearedReadBack,
+    ClearedRaw
+  } clear_access_e;
+
+  int                             other_row     [Banks];
+  logic [MaintDataBits-1:0]       other_data    [Banks];
+  logic [MaintSlicesMax-1:0][7:0] other_stored  [Banks];
+  int                             cleared_row   [Banks];
+  logic [MaintDataBits-1:0]       cleared_data  [Banks];
+  bit                             cleared_passed[Banks];
+  bit                             cleared_written[Banks];
+  int                             cleared_zero_reads = 0;
+  int                             slot_longest = 0;
+
+  // The clear's order of rows is not given, so until a row reads zero it may hold its last
+  // value or zero
+  function automatic void check_cleared_read(maint_rsp_t rsp, int bank);
+    int row = cleared_row[bank];
+    logic [MaintDataBits-1:0] zero = '0;
+    if (answer_is(rsp, bank, row, cleared_data[bank], word_code(bank, row, cleared_data[bank])))
+      return;
+    if (!cleared_passed[bank] && answer_is(rsp, bank, row, zero, word_code(bank, row, zero))) begin
+      cleared_passed[bank] = 1;
+      cleared_data[bank] = '0;
+      cleared_zero_reads++;
+      return;
+    end
+    fail($sformatf("read of bank %0d row %0d in the half being cleared: data %0h", bank, row,
+                   rsp.data));
+  endfunction
+
+  task automatic other_write(int bank, bit raw, output longint taken, output longint granted);
+    accum_sb::word_t value = random_word();
+    logic [MaintSlicesMax-1:0][7:0] stored;
+    maint_rsp_t rsp;
+    bit half;
+    int pixel;
+    int word;
+    other_data[bank] = pack_word(value);
+    stored = word_code(bank, other_row[bank], other_data[bank]);
+    if (raw) stored[bank%Slices] ^= 8'(1 << (bank % SliceCheck));
+    maint_timed(1, raw, bank, other_row[bank], other_data[bank], raw ? stored : '0, rsp, taken,
+                granted);
+    other_stored[bank] = stored;
+    tb_word_at(bank, other_row[bank], half, pixel, word);
+    sb.set(half, pixel, word, value);
+  endtask
+
+  task automatic other_read(int bank, output longint taken, output longint granted);
+    maint_rsp_t rsp;
+    maint_timed(0, 0, bank, other_row[bank], '0, '0, rsp, taken, granted);
+    if (!answer_is(rsp, bank, other_row[bank], other_data[bank], other_stored[bank])) begin
+      fail($sformatf("read of bank %0d row %0d outside the cleared half: data %0h", bank,
+                     other_row[bank], rsp.data));
+    end
+  endtask
+
+  task automatic clear_access(clear_access_e kind, int bank, bit exact);
+    accum_sb::word_t value;
+    logic [MaintDataBits-1:0] data;
+    maint_rsp_t rsp;
+    longint taken;
+    longint granted;
+    case (kind)
+      OtherWrite: other_write(bank, 0, taken, granted);
+      OtherRaw: other_write(bank, 1, taken, granted);
+      OtherRead, OtherReadBack: other_read(bank, taken, granted);
+      ClearedWrite, ClearedRaw: begin
+        value = random_word();
+        data  = pack_word(value);
+        maint_timed(1, kind == ClearedRaw, bank, cleared_row[bank], data,
+                    (kind == ClearedRaw) ? word_code(bank, cleared_row[bank], data) : '0, rsp,
+                    taken, granted);
+        cleared_data[bank] = data;
+        cleared_written[bank] = 1;
+      end
+      default: begin
+        maint_timed(0, 0, bank, cleared_row[bank], '0, '0, rsp, taken, granted);
+        check_cleared_read(rsp, bank);
+      end
+    endcase
+    check_slot(kind.name(), taken, granted, exact);
+    if (int'(granted - taken) > slot_longest) slot_longest = int'(granted - taken);
+  endtask
+
+  // Rows of the other half keep their values; their flipped check bits are written back clean
+  task automatic restore_other_rows();
+    longint taken;
+    longint granted;
+    for (int bank = 0; bank < Banks; bank++) begin
+      other_write(bank, 0, taken, granted);
+      check_idle_grant("normal write", taken, granted);
+    end
+  endtask
+
+  task automatic pick_other_rows(bit half);
+    bit word_half;
+    int pixel;
+    int word;
+    for (int bank = 0; bank < Banks; bank++) begin
+      other_row[bank] = (int'(half) << (RowBits - 1)) | int'($urandom % RowsPerHalf);
+      tb_word_at(bank, other_row[bank], word_half, pixel, word);
+      other_data[bank]   = pack_word(sb.get(word_half, pixel, word));
+      other_stored[bank] = word_code(bank, other_row[bank], other_data[bank]);
+    end
+  endtask
+
+  // A clear of each half with maintenance requests to every bank. The clear writes in every
+  // cycle, so each access waits for the maintenance slot and delays its bank's clear by one
+  // cycle. Requests stop 32 cycles before the clear could end, so every one is granted while
+  // its bank still clears.
+  task automatic test_maint_clear();
+    int first_error = errors;
+    int scan_cycles;
+    int clear_cycles;
+    int expected;
+    int rounds;
+    int accesses;
+    int most;
+    int per_bank[Banks];
+    int index;
+    longint begin_cycle;
+    longint taken;
+    longint granted;
+    maint_rsp_t rsp;
+    accum_stat_t stat_before;
+    clear_access_e kinds[$];
+    int banks[$];
+    bit word_half;
+    int pixel;
+    int word;
+    string note = "";
+    slot_longest = 0;
+    cleared_zero_reads = 0;
+    for (int half = 0; half < 2; half++) begin
+      kinds.delete();
+      banks.delete();
+      for (int kind = int'(OtherWrite); kind <= int'(ClearedRaw); kind++) begin
+        for (int bank = 0; bank < Banks; bank++) begin
+          kinds.push_back(clear_access_e'(kind));
+          banks.push_back(bank);
+        end
+      end
+      pick_other_rows(1'(1 - half));
+      rounds = 0;
+      accesses = 0;
+      index = 0;
+      while (index < kinds.size()) begin
+        fill_pixels(1'(half), Pixels);
+        for (int bank = 0; bank < Banks; bank++) begin
+          cleared_row[bank] = (half << (RowBits - 1)) | int'($urandom % RowsPerHalf);
+          tb_word_at(bank, cleared_row[bank], word_half, pixel, word);
+          cleared_data[bank] = pack_word(sb.get(word_half, pixel, word));
+          cleared_passed[bank] = 0;
+          cleared_written[bank] = 0;
+          per_bank[bank] = 0;
+        end
+        stat_before = stat;
+        fork
+          clear_halves(2'(1 << half), clear_cycles);
+          begin
+            begin_cycle = cycle;
+            wait_cycles(3);
+            while (index < kinds.size()) begin
+              wait_cycles(int'($urandom % SlotPeriod));
+              if (cycle - begin_cycle > longint'(RowsPerHalf - 32)) break;
+              clear_access(kinds[index], banks[index], 1);
+              per_bank[banks[index]]++;
+              index++;
+              accesses++;
+            end
+          end
+        join
+        most = 0;
+        foreach (per_bank[bank]) if (per_bank[bank] > most) most = per_bank[bank];
+        expected = RowsPerHalf + 1 + most;
+        if (clear_cycles != expected) begin
+          fail($sformatf("clear of half %0d took %0d cycles, expected %0d with %0d slots taken",
+                         half, clear_cycles, expected, most));
+        end
+
+        // Rows written during the clear hold their last value or zero, and are zeroed here
+        for (int bank = 0; bank < Banks; bank++) begin
+          maint_timed(0, 0, bank, cleared_row[bank], '0, '0, rsp, taken, granted);
+          check_idle_grant("read", taken, granted);
+          if (cleared_written[bank]) begin
+            check_cleared_read(rsp, bank);
+          end else if (!answer_is(rsp, bank, cleared_row[bank], '0,
+                                  word_code(bank, cleared_row[bank], '0))) begin
+            fail($sformatf("bank %0d row %0d not zero after the clear", bank, cleared_row[bank]));
+          end
+          maint_timed(1, 0, bank, cleared_row[bank], '0, '0, rsp, taken, granted);
+          check_idle_grant("normal write", taken, granted);
+        end
+        if (stat != stat_before) fail("ECC events during a clear with maintenance");
+        run_scan(1'(half), 0, -1, scan_cycles);
+        rounds++;
+      end
+      restore_other_rows();
+      run_scan(1'(1 - half), 0, -1, scan_cycles);
+      note = {note, $sformatf("half %0d: %0d accesses in %0d clears; ", half, accesses, rounds)};
+    end
+    report("maintenance in a clear", first_error, $sformatf(
+           "%slongest take to grant %0d, %0d of %0d first seen in phases 5 to 8 took the next slot, %0d cleared rows seen zero, clear %0d cycles plus one per slot",
+           note, slot_longest, window_late, window_requests, cleared_zero_reads, RowsPerHalf + 1));
+  endtask
+
+  // Rows of the other half while a half is scanned: data exact, each grant no later than the
+  // maintenance slot
+  task automatic test_maint_scan();
+    int first_error = errors;
+    int scan_cycles;
+    int accesses = 0;
+    int step;
+    int bank;
+    clear_access_e kinds[4] = '{OtherWrite, OtherRead, OtherRaw, OtherReadBack};
+    slot_longest = 0;
+    for (int half = 0; half < 2; half++) begin
+      stream_half = half;
+      run_stream(StreamRandom, 3000);
+      drain_halves(2'b11);
+      pick_other_rows(1'(1 - half));
+      step = 0;
+      fork
+        run_scan(1'(half), 0, -1, scan_cycles);
+        begin
+          wait_cycles(3);
+          while (scan_busy) begin
+            bank = step % Banks;
+            clear_access(kinds[(step/Banks)%4], bank, 0);
+            step++;
+            accesses++;
+            wait_cycles(int'($urandom % SlotPeriod));
+          end
+        end
+      join
+      restore_other_rows();
+      run_scan(1'(1 - half), 0, -1, scan_cycles);
+    end
+    report("maintenance in a scan", first_error, $sformatf(
+           "%0d accesses to rows of the other half, longest take to grant %0d", accesses,
+           slot_longest));
+  endtask
+
   initial begin
     int seed = 1;
     int clear_cycles;
@@ -1709,6 +2151,9 @@ module tb_accum
       test_maint_under_traffic();
       test_trusted_clip();
       test_scan_start_phases();
+      test_maint_idle();
+      test_maint_clear();
+      test_maint_scan();
     end
     finish_run();
   end
