@@ -1560,6 +1560,28 @@ writes only fine-half rows that no frame uses at that time, because a write into
 word would change the histogram under the block. ``test-top-ecc`` is not part of the
 trusted ``LOSS`` check, because it places its faults without telling the scoreboard.
 
+The accumulator's unit test judges the maintenance port from the unit's outputs. The phase
+counter is not a port, so the testbench takes each grant from its answer, which comes one
+cycle after the grant of a write and four cycles after the grant of a read, and it places
+the maintenance slot in its own cycle count by the first grant it sees during a clear. On an
+idle port a write must be answered 2 cycles and a read 5 cycles after the cycle in which it
+was taken, because the bank sees a request one cycle after it is taken and grants it at
+once. Normal writes, raw writes and reads go to every bank, each kind taken in all 16
+phases. While a clear runs, its engine writes in every cycle and outranks maintenance
+outside the slot, so every access, to every bank and to rows of both halves, must be granted
+in the first slot after its bank sees it. Each access takes one port cycle from its bank's
+clear, and the clear must end that many cycles later than on an idle block, counted in its
+busiest bank. The Accumulator document gives the idle time for the default build only (1,025
+cycles for one half), and the test takes rows per half plus one in every build (129 cycles
+in the small build). Where :doc:`accumulator` leaves the outcome open, the test accepts each
+outcome it allows. A request that its bank first sees in phases 5 to 8 may take that slot or
+the next one. In ``make test-accum`` all 39, 29 and 25 such requests of the default, small
+and wide builds took the first. The order in which the clear visits the rows is not given,
+so a row of the half being cleared may read its last value or zero, and a row written during
+the clear may keep the write. Every other word of the half must read zero once the clear is
+done. While a scan runs, the test sends requests only to rows of the other half and expects
+each grant no later than the slot, because the scan outranks maintenance outside it.
+
 The cases of :doc:`design_review` R11 and R12 for the last-good table are in
 ``test-top-sweep_stale`` (a stored bit flipped before the first sweep, reads after each wrap
 of the entry's age, two more flipped bits once it is marked) and ``test-top-table_inject``
