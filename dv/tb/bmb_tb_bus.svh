@@ -117,6 +117,12 @@ class bmb_tb_axi_mem;
   int unsigned w_ready_pct = 70;
   int unsigned b_delay_max = 20;
   int unsigned outstanding_max = 4;
+  // Slaves that tie one channel to the other, both allowed by AXI4. With aw_waits_for_w set,
+  // AWREADY is high only in cycles in which W offers the data of that burst, or once all of
+  // it has been taken, which a slave must allow. With w_waits_for_aw set, WREADY stays low
+  // until the AW of the burst in progress on W has been offered.
+  bit aw_waits_for_w;
+  bit w_waits_for_aw;
   int unsigned error_every;
   bit [1:0] error_resp = 2'b10;
   bit [AxiAddrBits-1:0] error_addr;
@@ -162,6 +168,14 @@ class bmb_tb_axi_mem;
   int unsigned bursts_at_4k_end;
   int unsigned bursts_at_ring_end;
   int unsigned ring_bytes = 256;
+  // Bursts offered and taken on AW, bursts finished and beats of the open burst on W
+  int unsigned aw_offers;
+  int unsigned aw_taken;
+  int unsigned w_bursts;
+  int unsigned w_beats_open;
+  int unsigned aw_taken_without_w;
+  int unsigned w_ahead_of_aw;
+  int unsigned early_beat_total;
 
   // Previous cycle, for the valid-held and stable-payload rules
   bit prev_awvalid;
@@ -199,6 +213,11 @@ class bmb_tb_axi_mem;
     halt_cause = '0;
   endfunction
 
+  // The data of the burst waiting on AW is on W now or has been taken already
+  function bit aw_data_offered(bit wvalid);
+    return w_bursts > aw_taken || (w_bursts == aw_taken && (wvalid || w_beats_open > 0));
+  endfunction
+
   function void violation(string text);
     $display("TB ERROR: AXI: %s (cycle %0d)", text, cycle);
     violations++;
@@ -219,6 +238,10 @@ class bmb_tb_axi_mem;
     withhold_next = 0;
     withhold_release = 0;
     withheld_pending = 0;
+    aw_offers = 0;
+    aw_taken = 0;
+    w_bursts = 0;
+    w_beats_open = 0;
     prev_awvalid = 0;
     prev_wvalid = 0;
     vif.awready = 1'b0;
@@ -293,6 +316,18 @@ class bmb_tb_axi_mem;
         else if (vif.wdata != prev_wdata || vif.wlast != prev_wlast)
           violation("W payload changed while waiting");
       end
+      // Channel counts, and a check that the tied slaves kept to their own rule
+      if (vif.awvalid && !(prev_awvalid && !prev_awready)) aw_offers++;
+      if (aw_waits_for_w && vif.awvalid && vif.awready && !aw_data_offered(vif.wvalid))
+        aw_taken_without_w++;
+      if (w_waits_for_aw && vif.wvalid && vif.wready && aw_offers <= w_bursts) w_ahead_of_aw++;
+      if (vif.awvalid && vif.awready) aw_taken++;
+      if (vif.wvalid && vif.wready) begin
+        if (vif.wlast) begin
+          w_bursts++;
+          w_beats_open = 0;
+        end else w_beats_open++;
+      end
       if (vif.awvalid && !vif.awready) stall_aw++;
       if (vif.wvalid && !vif.wready) stall_w++;
       if (vif.bvalid && !vif.bready) stall_b++;
@@ -337,6 +372,7 @@ class bmb_tb_axi_mem;
         if (vif.wstrb != '1) violation("WSTRB is not all ones");
         if (address_queue.size() > 0 && early_beats.size() == 0) take_beat(vif.wdata, vif.wlast);
         else begin
+          early_beat_total++;
           early_beats.push_back(vif.wdata);
           early_last.push_back(vif.wlast);
         end
@@ -374,8 +410,9 @@ class bmb_tb_axi_mem;
       end
 
       @(negedge vif.clk);
-      vif.awready = ($urandom_range(99) < aw_ready_pct);
-      vif.wready = ($urandom_range(99) < w_ready_pct);
+      vif.awready = ($urandom_range(99) < aw_ready_pct) &&
+                    (!aw_waits_for_w || aw_data_offered(vif.wvalid));
+      vif.wready = ($urandom_range(99) < w_ready_pct) && (!w_waits_for_aw || aw_offers > w_bursts);
       if (!vif.bvalid || b_taken) begin
         vif.bvalid = 1'b0;
         if (response_queue.size() > 0 &&
