@@ -1433,6 +1433,9 @@
       "maint_stream": test_maint_stream();
       "maint_timeout": test_maint_timeout();
       "awready_stall": test_awready_stall();
+      "axi_wfirst": test_axi_wfirst();
+      "maint_write_busy": test_maint_write_busy();
+      "turnaround_late": test_turnaround_late();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
