@@ -598,6 +598,37 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        not every record of the frame in the ring at its end, ``RING_DROP_FULL`` and
        ``RING_DROP_FIFO`` 0, every pixel of every frame in the ring, every record equal to
        the model's
+   * - ``test-top-axi_wfirst``
+     - Frames with targets on every fourth pixel under memories that tie one AXI channel to
+       the other. Frames 0 and 1 run with WREADY held low until the AW of the burst on W has
+       been offered, frames 2 and 3 with AWREADY high only in cycles in which W offers that
+       burst's data (or once all of it has been taken), and frame 4 with both. The test ends
+       itself when AWVALID or WVALID has been high for 20,000 cycles with no AW or W
+       handshake
+     - :doc:`result_store` (Bursts): no deadlock, W beats taken ahead of their AW under the
+       second memory, every pixel of every frame in the ring, every record equal to the
+       model's
+   * - ``test-top-maint_write_busy``
+     - In the coarse, gap and fine phases of frame 1, with ``STATUS.IDLE`` read 0 first,
+       ``MAINT_CTRL`` GO with WRITE and then with WRITE and RAW to bank 0 row 0 and to the
+       first row of the fine half (1,024 in the default build), the data registers loaded
+       with a pattern, then a timed GO read of the row. One more frame, disable and tail,
+       then both rows are read on the idle block
+     - :doc:`registers` (Maintenance): PSLVERR on every write with ``MAINT_STATUS``
+       unchanged, each read DONE within 26 cycles with no flag, every record equal to the
+       model's, per pixel accepted events equal to counts plus ``LOSS``, both rows zero at
+       the end
+   * - ``test-top-turnaround_late``
+     - Frames of 64, 20 and 24 shots. AWREADY is held low from a quarter into frame 0's
+       estimation until frame 2's fine phase, so frame 0's run gets its deadline at frame
+       1's gap start and its processing deadline at frame 2's gap start. Frame 1's fine job
+       then starts with its own deadline due while frame 2's peak search waits for the scan
+       engine. ``TURNAROUND`` is read in the fine phases of frames 1 and 2. The events that
+       the two stopped scans clear unread are taken out of the invariant
+     - :doc:`sequencer` (Deadlines, Processing deadline): ``TURNAROUND`` at most 16,384
+       after both gaps, every record of frame 1 with cause deadline, 128 records per frame
+       and the ring plus the drop counters equal to them, frames 2 and 3 estimated in full
+       and equal to the model, per pixel accepted events equal to counts plus ``LOSS``
    * - ``test-top-inject_single``
      - Frames of 64, 16 and 24 shots. One bit flipped through the macro model in each of the
        39 positions of each of the three columns, one flip per pixel, in the coarse half of
@@ -1185,6 +1216,19 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        after; ``RING_DROP_FULL`` and ``RING_DROP_FIFO`` 0, 384 records exact. Small build
        (small simulator): 8 before, 24 during, the rest after, none dropped
      - no record lost
+   * - ``test-top-axi_wfirst``
+     - known failure (below): 93 bursts under the first memory, then a deadlock under the
+       second one with AWVALID high and WVALID low
+     - no deadlock, no record lost
+   * - ``test-top-maint_write_busy``
+     - known failure (below): all 12 writes taken, worst GO read 8 cycles
+     - PSLVERR on every write
+   * - ``test-top-turnaround_late``
+     - ``TURNAROUND`` 12,064 cycles after frame 1's gap (frame 0's scan stopped at its
+       start) and 8,226 after frame 2's (frame 1's job started with its deadline due),
+       DEADLINE_MISSES 2, all 128 records of frame 1 with cause deadline, 62 of frame 0
+       with cause deadline and 63 dropped into ``RING_DROP_FIFO``, 450 records exact
+     - at most 16,384
 
 Run time
 ~~~~~~~~
@@ -1468,7 +1512,31 @@ its stimulus, the expected and the seen result and the section that decides it. 
 still runs and prints its figures and its failure, but does not fail the run. A listed test
 that passes prints a note that it should be taken off the list.
 
-No test is listed at present. ``test-top-host_inject_meet`` failed at first, because
+Two tests are listed at present.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 25 25
+
+   * - Target
+     - Stimulus
+     - Expected
+     - Seen
+   * - ``test-top-axi_wfirst``
+     - Frames 2 and 3 with AWREADY high only while W offers the data of the burst waiting
+       on AW
+     - Every record in the ring (:doc:`result_store`, Bursts, and AXI4, where a slave may
+       wait for WVALID before it raises AWREADY)
+     - The writer offers W only after the AW handshake, so AWVALID stays high and WVALID
+       low until the test ends itself 20,000 cycles later
+   * - ``test-top-maint_write_busy``
+     - ``MAINT_CTRL`` = 0x3 and 0x7 to bank 0 rows 0 and 1,024 in each phase of frame 1
+     - PSLVERR, because every row is a live histogram word while frames run
+       (:doc:`registers`, Maintenance)
+     - Every write taken. Pixel 0's records of frames 1 and 2 then carry cause 1 and its
+       counts exceed its accepted events
+
+``test-top-host_inject_meet`` failed at first, because
 :doc:`registers` (Injection) said only that an ARM write meeting the clear of ARM "takes
 effect one cycle later", which the test read as ARM reading 0 for one more cycle, while the
 block shows ARM as 1 from the cycle after the write and delays only the arm that reaches
