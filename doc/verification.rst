@@ -622,9 +622,10 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
      - Frames of 64, 20 and 24 shots. AWREADY is held low from a quarter into frame 0's
        estimation until frame 2's fine phase, so frame 0's run gets its deadline at frame
        1's gap start and its processing deadline at frame 2's gap start. Frame 1's fine job
-       then starts with its own deadline due while frame 2's peak search waits for the scan
+       then starts with its own deadline due while frame 2's peak search also needs the scan
        engine. ``TURNAROUND`` is read in the fine phases of frames 1 and 2. The events that
-       the two stopped scans clear unread are taken out of the invariant
+       the two stopped scans clear unread are taken out of the invariant, apart from the
+       clips of the clip reports those scans still send
      - :doc:`sequencer` (Deadlines, Processing deadline): ``TURNAROUND`` at most 16,384
        after both gaps, every record of frame 1 with cause deadline, 128 records per frame
        and the ring plus the drop counters equal to them, frames 2 and 3 estimated in full
