@@ -116,6 +116,8 @@ class bmb_tb_axi_mem;
   int unsigned aw_ready_pct = 70;
   int unsigned w_ready_pct = 70;
   int unsigned b_delay_max = 20;
+  // Every response waits while this is set
+  bit b_hold;
   int unsigned outstanding_max = 4;
   int unsigned error_every;
   bit [1:0] error_resp = 2'b10;
@@ -378,7 +380,7 @@ class bmb_tb_axi_mem;
       vif.wready = ($urandom_range(99) < w_ready_pct);
       if (!vif.bvalid || b_taken) begin
         vif.bvalid = 1'b0;
-        if (response_queue.size() > 0 &&
+        if (response_queue.size() > 0 && !b_hold &&
             cycle >= response_queue[0].done_cycle + response_queue[0].response_delay &&
             (!response_queue[0].withheld || withhold_release)) begin
           vif.bvalid = 1'b1;

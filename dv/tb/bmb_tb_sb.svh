@@ -211,6 +211,8 @@ class bmb_tb_sb;
   longint degraded_records[int];
   bit allow_drops;
   bit allow_partial_scan;
+  // Records with cause deadline are compared with the model too
+  bit check_deadline_records;
   // A half whose contents an abort threw away, until it is next accumulated
   bit void_half[2];
   longint sequence_records[int];
@@ -433,6 +435,24 @@ class bmb_tb_sb;
         for (int word = 0; word < 64; word++) spoiled[half][pixel][word] = 1'b0;
       end
     end
+  endfunction
+
+  // A stopped scan clears the rest of its half instead of handing it out, so the events
+  // still pending there leave the invariant, and the next scan starts at pixel 0
+  function void void_scanned_half(int half);
+    for (int pixel = 0; pixel < int'(cfg.Pixels); pixel++) begin
+      voided[pixel] += pending[half][pixel];
+      pending[half][pixel] = 0;
+      scan_words[half][pixel] = 0;
+      scan_sum[half][pixel] = 0;
+      scan_clip[half][pixel] = 0;
+      scan_clean_clip[half][pixel] = 0;
+      scan_model_clip[half][pixel] = 0;
+      scan_error[half][pixel] = 0;
+      for (int index = 0; index < 256; index++) counter_hits[half][pixel][index] = 0;
+      for (int word = 0; word < 64; word++) spoiled[half][pixel][word] = 1'b0;
+    end
+    scan_next_pixel[half] = 0;
   endfunction
 
   // Gap start: every window is invalidated
@@ -677,6 +697,7 @@ class bmb_tb_sb;
     end
     if (body.status.cause == CauseDeadline) begin
       fine_fresh[pixel] = 0;
+      if (check_deadline_records) check_cause_record(body, frame, pixel);
       return;
     end
     if (!fine_fresh[pixel] || !ctx_store.exists(frame * PixelsMax + pixel)) begin

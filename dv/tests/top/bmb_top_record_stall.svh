@@ -78,3 +78,148 @@
     if (sb.res_checked != sb.res_count || sb.res_count == 0)
       fail($sformatf("%0d of %0d records checked against the model", sb.res_checked, sb.res_count));
   endtask
+
+  // AWREADY held low from a quarter through frame N's estimation into the fine phase of
+  // frame N + 2, past the run's processing deadline at the gap start of N + 2. Frame N keeps
+  // the records that got into the result store before that deadline and drops the rest into
+  // RING_DROP_FIFO, frame N + 1 is estimated with its deadline already due, so every pixel
+  // gets a deadline record that waits and reaches the ring, and the frames after it are
+  // complete and exact. Odd pixels have a MAX_AGE that the held records of frame N exceed by
+  // the time AWREADY rises and that every other record meets.
+  task automatic test_awready_late();
+    localparam int unsigned AgedLimit = 60;
+    localparam int unsigned Coarse = 64;
+    localparam int unsigned Gap = 16;
+    localparam int unsigned Fine = 24;
+    localparam int unsigned ReleaseIndex = Coarse + Gap + 12;
+    localparam int unsigned VoidIndex = Coarse + Gap - 2;
+    int unsigned stall_frame;
+    int unsigned bursts_before;
+    longint produced_before;
+    int unsigned ring_before;
+    longint ring_at_release;
+    bit [31:0] full;
+    bit [31:0] fifo;
+    bit [31:0] aged;
+    bit [31:0] misses;
+    bit [31:0] events;
+    int unsigned missing_even = 0;
+    int unsigned missing_odd = 0;
+    int first_missing_even = -1;
+    int unsigned tail_holes = 0;
+    longint missing_total = 0;
+    int unsigned last_frame;
+    table_env();
+    reset_block();
+    wait_cleared();
+    for (int pixel = 1; pixel < int'(Cfg.Pixels); pixel += 2) max_age_write(pixel, AgedLimit);
+    setup_block(Coarse, Gap, Fine);
+    sb.check_deadline_records = 1'b1;
+    scene_every_pixel(1.0, 0.6);
+    start_frames();
+    run_frames(1);
+
+    // Stall from a quarter of frame N's records
+    stall_frame = sb.frames.done_frames[$];
+    while (!(sb.frame_records.exists(stall_frame) &&
+             sb.frame_records[stall_frame] >= Cfg.Pixels / 4)) @(negedge clk);
+    produced_before = sb.frame_records[stall_frame];
+    ring_before = sb.ring_records;
+    bursts_before = axi.ring_bursts;
+    axi.aw_ready_pct = 0;
+    $display("AWREADY low from cycle %0d, %0d records of frame %0d out, %0d in the ring", cycle,
+             produced_before, stall_frame, ring_before);
+
+    // The deadline of frame N at the gap start of N + 1 stops its scan, and the processing
+    // deadline at the gap start of N + 2 starts N + 1 with its deadline due, which stops that
+    // scan too. Each stopped half is cleared well within its gap.
+    wait_frame_index(stall_frame + 1, VoidIndex);
+    sb.void_scanned_half(1);
+    wait_frame_index(stall_frame + 2, VoidIndex);
+    sb.void_scanned_half(1);
+    wait_frame_index(stall_frame + 2, ReleaseIndex);
+    if (axi.ring_bursts != bursts_before)
+      fail($sformatf("%0d bursts accepted while AWREADY was low", axi.ring_bursts - bursts_before));
+    ring_at_release = sb.ring_records;
+    axi.aw_ready_pct = 70;
+    $display("AWREADY high again at cycle %0d, frame %0d: %0d records of frame %0d and %0d of frame %0d out",
+             cycle, sb.frames.frame, sb.frame_records.exists(stall_frame) ? sb.frame_records[stall_frame] : 0,
+             stall_frame, sb.frame_records.exists(stall_frame + 1) ? sb.frame_records[stall_frame + 1] : 0,
+             stall_frame + 1);
+
+    run_frames(2);
+    last_frame = sb.frames.frame;
+    stop_frames();
+    drain_block();
+    final_checks(1'b1);
+
+    reg_read("RING_DROP_FULL", full);
+    reg_read("RING_DROP_FIFO", fifo);
+    table_counter(AddrRingDropAge, aged);
+    reg_read("DEADLINE_MISSES", misses);
+    reg_read("EVENT_STATUS", events);
+
+    // One record per pixel of every finished frame out of the estimator, and each one either
+    // in the ring or counted by a drop counter
+    foreach (sb.frames.done_frames[index]) begin
+      int frame = int'(sb.frames.done_frames[index]);
+      longint produced = sb.frame_records.exists(frame) ? sb.frame_records[frame] : 0;
+      int unsigned in_ring = 0;
+      for (int pixel = 0; pixel < int'(Cfg.Pixels); pixel++)
+        if (sb.ring_store.exists(frame * PixelsMax + pixel)) in_ring++;
+      $display("FIGURE awready_late frame %0d: %0d records, %0d with cause 0, %0d with cause deadline, %0d in the ring",
+               frame, produced,
+               sb.cause_records.exists(frame) ? sb.cause_records[frame][CauseNone] : 0,
+               sb.deadline_records.exists(frame) ? sb.deadline_records[frame] : 0, in_ring);
+      if (produced != Cfg.Pixels)
+        fail($sformatf("frame %0d: %0d records, expected %0d", frame, produced, Cfg.Pixels));
+      missing_total += longint'(Cfg.Pixels) - in_ring;
+      if (frame != int'(stall_frame) && in_ring != Cfg.Pixels)
+        fail($sformatf("frame %0d: %0d of %0d records in the ring", frame, in_ring, Cfg.Pixels));
+    end
+    if (missing_total != longint'(full) + fifo + aged)
+      fail($sformatf("%0d records missing from the ring, RING_DROP_FULL %0d + RING_DROP_FIFO %0d + RING_DROP_AGE %0d",
+                     missing_total, full, fifo, aged));
+
+    // Frame N: the records dropped at the record queue are the tail of the run, so among the
+    // pixels without an age limit every one past the first missing is missing
+    for (int pixel = 0; pixel < int'(Cfg.Pixels); pixel++) begin
+      bit present = sb.ring_store.exists(int'(stall_frame) * PixelsMax + pixel);
+      if (pixel % 2 == 1) begin
+        if (!present) missing_odd++;
+        continue;
+      end
+      if (!present) begin
+        missing_even++;
+        if (first_missing_even < 0) first_missing_even = pixel;
+      end else if (first_missing_even >= 0) tail_holes++;
+    end
+    $display("FIGURE awready_late stall frame %0d: %0d records out before the stall, ring %0d before, %0d at the release, %0d after; missing even pixels %0d from pixel %0d, missing odd pixels %0d; RING_DROP_FULL %0d RING_DROP_FIFO %0d RING_DROP_AGE %0d DEADLINE_MISSES %0d EVENT_STATUS 0x%04h",
+             stall_frame, produced_before, ring_before, ring_at_release, sb.ring_records,
+             missing_even, first_missing_even, missing_odd, full, fifo, aged, misses, events[15:0]);
+    if (tail_holes != 0)
+      fail($sformatf("frame %0d: %0d even pixels in the ring after the first dropped one", stall_frame,
+                     tail_holes));
+    if (full != 0) fail($sformatf("RING_DROP_FULL %0d with the ring never full", full));
+    if (fifo == 0) fail("RING_DROP_FIFO 0: the processing deadline dropped nothing, the case is not reached");
+    if (aged == 0) fail("RING_DROP_AGE 0: no held record reached its age limit, the case is not reached");
+    if (!events[SrcResultOverflow])
+      fail($sformatf("EVENT_STATUS 0x%04h lacks RESULT_OVERFLOW after records were dropped at the queue",
+                     events[15:0]));
+
+    // Frame N + 1 was estimated with its deadline already due, and every later frame normally
+    if (!sb.deadline_records.exists(stall_frame + 1) ||
+        sb.deadline_records[stall_frame + 1] != Cfg.Pixels)
+      fail($sformatf("frame %0d: %0d records with cause deadline, expected %0d", stall_frame + 1,
+                     sb.deadline_records.exists(stall_frame + 1) ? sb.deadline_records[stall_frame + 1] : 0,
+                     Cfg.Pixels));
+    for (int frame = int'(stall_frame) + 2; frame <= int'(last_frame); frame++)
+      if (sb.frames.was_done(frame) &&
+          (!sb.cause_records.exists(frame) || sb.cause_records[frame][CauseNone] != Cfg.Pixels))
+        fail($sformatf("frame %0d after the stall: not every record has cause 0", frame));
+    if (sb.res_checked + sb.sequence_checked == 0)
+      fail("no record was compared with the model");
+    $display("FIGURE awready_late: %0d records compared with the model, %0d with cause deadline",
+             sb.res_checked, sb.res_cause[CauseDeadline]);
+    table_finish();
+  endtask

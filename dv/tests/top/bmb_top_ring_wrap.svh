@@ -67,3 +67,59 @@
     if (!events[SrcRingOverflow]) fail("full ring: no RING_OVERFLOW event");
     final_checks(1'b1);
   endtask
+
+  // ENABLE cleared again while the writer waits to re-arm. The bursts of the first ring wait
+  // for their responses behind a held B channel while the ring is disabled, enabled and
+  // disabled again, and then their OKAY responses come. Once ENABLE has risen, none of them
+  // may move RING_WPTR (Result store, Disabling and enabling).
+  task automatic test_ring_rearm_disable();
+    bit [31:0] wptr;
+    bit [31:0] status;
+    int unsigned held;
+    int unsigned tries;
+    reset_block();
+    wait_cleared();
+    setup_block(64, 16, 24);
+    scene_targets(1.0, 0.6);
+    start_frames();
+    run_frames(1);
+
+    // Responses held from the next records on, until two closed bursts wait for theirs
+    while (!(sb.frame_records.exists(sb.frames.done_frames[$]) &&
+             sb.frame_records[sb.frames.done_frames[$]] >= 8)) @(negedge clk);
+    axi.b_hold = 1'b1;
+    host_paused = 1'b1;
+    for (tries = 0; tries < 50000 && axi.response_queue.size() < 2; tries++) @(negedge clk);
+    if (axi.response_queue.size() < 2) fail("no two bursts closed behind the held responses");
+
+    reg_write("RING_CTRL", 0);
+    cycles(64);
+    reg_write("RING_CTRL", RingCtrlEnable);
+    reg_read("RING_WPTR", wptr);
+    if (wptr != 0) fail($sformatf("RING_WPTR %0d straight after the enable, expected 0", wptr));
+    cycles(32);
+    reg_write("RING_CTRL", 0);
+    cycles(32);
+    reg_read("STATUS", status);
+    held = axi.response_queue.size();
+    axi.b_hold = 1'b0;
+    for (tries = 0; tries < 10000 && axi.outstanding != 0; tries++) @(negedge clk);
+    if (axi.outstanding != 0) fail($sformatf("%0d bursts still without a response", axi.outstanding));
+    cycles(64);
+    reg_read("RING_WPTR", wptr);
+    $display("FIGURE ring_rearm_disable: %0d bursts of the first ring answered after ENABLE rose and fell again, %0d records of earlier rings in memory, RING_WPTR %0d (expected 0), STATUS 0x%08h before the responses",
+             held, sb.old_ring_records, wptr, status);
+    if (held == 0) fail("no response of the first ring was left for the cut-short wait");
+    if (wptr != 0)
+      fail($sformatf("RING_WPTR %0d after responses of the first ring, which came after ENABLE rose; expected 0",
+                     wptr));
+
+    // A fresh enable works as usual
+    reg_write("RING_CTRL", RingCtrlEnable);
+    host_paused = 1'b0;
+    run_frames(1);
+    stop_frames();
+    drain_block();
+    final_checks(1'b1);
+    if (sb.ring_pointer == 0) fail("no record reached the ring after the last enable");
+  endtask

@@ -1433,6 +1433,8 @@
       "maint_stream": test_maint_stream();
       "maint_timeout": test_maint_timeout();
       "awready_stall": test_awready_stall();
+      "awready_late": test_awready_late();
+      "ring_rearm_disable": test_ring_rearm_disable();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
