@@ -164,8 +164,38 @@
     return 0;
   endfunction
 
+  // An uncorrectable alteration spoils its word from the write that stores it, so the
+  // scoreboard leaves the word's clip count out of LOSS until an increment restarts it. The
+  // altered write is the first change of the armed column after the arm.
+  bit hi_spoil_on;
+  int unsigned hi_spoil_bank;
+  int unsigned hi_spoil_column;
+  int unsigned hi_spoil_row;
+  bit [MacroWidth-1:0] hi_spoil_before;
+  int unsigned hi_spoiled;
+
+  always @(negedge clk) begin
+    if (hi_spoil_on &&
+        g_hook.peek(hi_spoil_bank, hi_spoil_column, hi_spoil_row) != hi_spoil_before) begin
+      int unsigned half;
+      int unsigned pixel;
+      int unsigned word;
+      hi_owner(hi_spoil_bank, hi_spoil_row, half, pixel, word);
+      sb.spoil_word(int'(half), int'(pixel), int'(word));
+      hi_spoiled++;
+      hi_spoil_on = 1'b0;
+    end
+  end
+
   task automatic hi_arm(int unsigned bank, int unsigned row, int unsigned slice,
                         bit [MacroWidth-1:0] flip, bit [13:0] fold);
+    if (hi_expected_kind(flip, fold) inside {EccDouble, EccAddress}) begin
+      hi_spoil_bank = bank;
+      hi_spoil_column = slice;
+      hi_spoil_row = row;
+      hi_spoil_before = g_hook.peek(bank, slice, row);
+      hi_spoil_on = 1'b1;
+    end
     reg_write("INJECT_ADDR", (bank << 16) | row);
     reg_write("INJECT_FLIP", flip[31:0]);
     reg_write("INJECT_FLIP_HIGH", 32'(flip[MacroWidth-1:32]));
@@ -471,6 +501,7 @@
     int flagged[int];
     int ecc_records = 0;
     bit [31:0] data;
+    sb.check_trusted_loss = 1'b1;
     reset_block();
     wait_cleared();
     setup_block(CampaignCoarse, CampaignGap, CampaignFine);
@@ -575,6 +606,9 @@
     $display("FIGURE host_inject %0d cases in frames %0d to %0d: ECC_CORRECTED %0d ECC_UNCORRECTABLE %0d, records with cause ECC %0d, pixels flagged by the scan %0d, records %0d checked against the model %0d",
              hi_cases.size(), first_frame, last_frame, hi_corrected_total, hi_uncorrectable_total,
              ecc_records, sb.flagged_pixels, sb.res_count, sb.res_checked);
+    if (hi_spoiled != hi_uncorrectable_total)
+      fail($sformatf("%0d altered writes seen for %0d uncorrectable injections", hi_spoiled,
+                     hi_uncorrectable_total));
     if (ecc_records != int'(hi_uncorrectable_total) || sb.flagged_pixels != hi_uncorrectable_total)
       fail($sformatf("%0d records with cause ECC and %0d flagged pixels for %0d uncorrectable injections",
                      ecc_records, sb.flagged_pixels, hi_uncorrectable_total));
@@ -799,6 +833,7 @@
 
     // Each part runs in a fork of its own, because Verilator writes a fork branch as a C++
     // function of its own. Inlined into one function, the test took GCC many minutes.
+    sb.check_trusted_loss = 1'b1;
     fork
       begin
         reset_block();
@@ -1054,6 +1089,7 @@
     bit arm_after;
     string matrix = "";
 
+    sb.check_trusted_loss = 1'b1;
     // Each part runs in a fork of its own, as in test_host_inject_arm
     fork
       begin

@@ -399,6 +399,7 @@
     bit [31:0] uncorrectable;
     bit [31:0] events;
     int unsigned double_frame;
+    sb.check_trusted_loss = 1'b1;
     reset_block();
     wait_cleared();
     setup_block(64, 16, 24);
@@ -415,6 +416,7 @@
     double_frame = sb.frames.frame;
     cycles(2000);
     flip_word_bits(0, DoublePixel, 5, 0, 2);
+    sb.spoil_word(0, DoublePixel, 5);
     run_frames(1);
     stop_frames();
     drain_block();
