@@ -38,6 +38,30 @@ package bmb_ref_pkg;
     return ref_window_ticks(cfg) / cfg.FineBins;
   endfunction
 
+  // Reset values that follow the build (Registers, Build values). FINE_SCALE is the
+  // background scale at the reset counts of 400 coarse and 1,200 fine shots, floored to
+  // Q0.16, and BUILD carries the fine bin width as a shift in bits 27:24.
+  localparam int unsigned ResetCoarseShots = 400;
+  localparam int unsigned ResetFineShots = 1200;
+
+  function automatic int unsigned ref_log2(int unsigned value);
+    int unsigned shift = 0;
+    while ((1 << shift) < value) shift++;
+    return shift;
+  endfunction
+
+  function automatic logic [31:0] ref_fine_scale_reset(bmb_cfg_t cfg);
+    longint coarse_bin_ticks = longint'(RangeTicks / cfg.CoarseBins);
+    return 32'((longint'(1) << ScaleShift) * ResetFineShots * ref_fine_bin_ticks(cfg) /
+               (ResetCoarseShots * coarse_bin_ticks));
+  endfunction
+
+  function automatic logic [31:0] ref_build_value(bmb_cfg_t cfg);
+    return 32'(cfg.Pixels) | (32'(ref_log2(cfg.CoarseBins)) << 8) |
+           (32'(ref_log2(cfg.FineBins)) << 12) | (32'(cfg.CounterBits) << 16) |
+           (32'(ref_log2(ref_fine_bin_ticks(cfg))) << 24);
+  endfunction
+
   // Log index of the fine estimator, four steps per octave
   function automatic int ref_log_index(longint value);
     int lead = 0;

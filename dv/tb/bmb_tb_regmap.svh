@@ -19,8 +19,7 @@ class bmb_tb_regmap;
     bit [31:0] no_snapshot = 32'h8000_0004;
     bit [31:0] lg_empty = 32'h8000_0001;
     add_reg("ID", 16'h000, 32'h424D_5443);
-    add_reg("BUILD", 16'h004, cfg.Pixels | (clog2(cfg.CoarseBins) << 8) |
-                             (clog2(cfg.FineBins) << 12) | (cfg.CounterBits << 16));
+    add_reg("BUILD", 16'h004, bmb_ref_pkg::ref_build_value(cfg));
     add_reg("CTRL", 16'h008, 0);
     add_reg("STATUS", 16'h00C, 0);
     add_reg("COARSE_SHOTS", 16'h010, 400);
@@ -35,7 +34,7 @@ class bmb_tb_regmap;
     add_reg("PEAK_K", 16'h040, 32'h50);
     add_reg("TAPS", 16'h044, 32'h0001_0201);
     add_reg("FINE_K", 16'h048, 32'h30);
-    add_reg("FINE_SCALE", 16'h04C, 3072);
+    add_reg("FINE_SCALE", 16'h04C, bmb_ref_pkg::ref_fine_scale_reset(cfg));
     add_reg("FINE_SPAN", 16'h050, 4);
     add_reg("IRQ_VECTOR", 16'h060, 0);
     add_reg("IRQ_STATUS", 16'h064, 0);

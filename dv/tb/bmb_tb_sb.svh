@@ -871,7 +871,7 @@ class bmb_tb_sb;
     shadow.peak_k = 8'h50;
     shadow.taps = 32'h0001_0201;
     shadow.fine_k = 8'h30;
-    shadow.fine_scale = 3072;
+    shadow.fine_scale = 16'(bmb_ref_pkg::ref_fine_scale_reset(cfg));
     shadow.fine_span = 4;
     shadow.seq_limit = 64;
     shadow.ts_prescale = 4499;
