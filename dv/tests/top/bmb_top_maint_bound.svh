@@ -185,8 +185,9 @@
   endtask
 
   // Host requests while both lanes carry an event in every cycle: first a stream into one
-  // word, then a stream over every word of the same bank. Rows of the fine half are
-  // written and read back, words of the coarse half are read while they are being counted.
+  // word, then a stream over every word of the same bank. Words of the coarse half are read
+  // while they are being counted. Writes are refused while frames run, so two rows of the
+  // fine half are written, read back and zeroed on the idle block before the frames.
   task automatic test_maint_stream();
     localparam int unsigned StreamPixel = 9;
     localparam int unsigned StreamTime = 4321;
@@ -212,6 +213,8 @@
     spad.stream = StreamOneBin;
     $display("maint_stream: bank %0d, stream word %0d of pixel %0d, fine row %0d", bank, word,
              StreamPixel, fine_row);
+    maint_write_cycle(bank, fine_row, pattern, "idle, first fine row");
+    maint_write_cycle(bank, fine_row ^ 1, pattern, "idle, second fine row");
     start_frames();
 
     // One word, both lanes, past saturation. This comes first, because the one-bank stream
@@ -221,13 +224,11 @@
       maint_read_live(StreamPixel, word, 1'b1, $sformatf("one-word stream, read %0d", index));
       cycles(1500);
     end
-    maint_write_cycle(bank, fine_row, pattern, "one-word stream");
 
     // Every word of the bank in turn
     wait_frame_index(0, 20);
     spad.stream = StreamBankConflict;
     wait_frame_index(0, 22);
-    maint_write_cycle(bank, fine_row ^ 1, pattern, "one-bank stream");
     for (int index = 0; index < 4; index++) begin
       int unsigned entry = spad.conflict_list[$urandom_range(spad.conflict_list.size() - 1)];
       maint_read_live(entry / 256, entry % 256, 1'b0,
