@@ -216,22 +216,30 @@ Accepted events equal counts plus losses
 
    The ECC campaigns (``test-top-inject_single``, ``test-top-inject_double``,
    ``test-top-inject_address_<n>``, ``test-top-ecc_mid_search`` and their small and wide
-   forms) also check ``LOSS`` of every pixel, flagged ones included, against the
-   testbench's own count. The scoreboard keeps the accepted events of every counter of
-   every word since its last scan. A word the test spoils with an uncorrectable fault
+   forms), ``test-top-ecc`` and the host injection tests (``test-top-host_inject``,
+   ``test-top-host_inject_arm``, ``test-top-host_inject_meet``) also check ``LOSS`` of
+   every pixel, flagged ones included, against the testbench's own count. The scoreboard
+   keeps the accepted events of every counter of every word since its last scan. A word the test spoils with an uncorrectable fault
    starts again from zero at its next increment, as :doc:`interface` (Events)
    states, and a spoiled word that no increment met is read by the scan with the error, so
    it adds nothing. Every other word must be read with the clip count its events give,
    and ``LOSS`` must equal the pixel's drops plus the sum of those clip counts. The clip
-   report of a pixel must leave out the clip count of a spoiled word.
+   report of a pixel must leave out the clip count of a spoiled word. ``test-top-ecc``
+   spoils the word of its double-bit flip when it flips it. A host injection of two bits or
+   a folded address bit spoils its word at the altered write, which the testbench sees as
+   the first change of the armed macro column after the arm. The mark can land a few
+   cycles off the increment that the pipeline reads first, which moves the modelled clip
+   count only for a counter at its maximum, and these tests saturate none.
    ``make test-top-ecc_mid_search`` shows the difference: its pixel 93, whose spoiled word
    held a clip count of 524,304 in its flipped bits, had that count in ``LOSS`` before the
    change of :doc:`accumulator` (Scan) and now reads 0, as the scoreboard expects. The
    check found ``LOSS`` exact for every pixel in ``make test-top-inject_single``,
    ``make test-top-inject_double`` (1,395 flagged pixel scans), ``make
-   test-top-inject_address_0`` (4,047) and the small build's ``ecc_mid_search``,
-   ``inject_single`` and ``inject_double`` (1,406). The wide build's campaigns and
-   ``test-top-inject_address_1`` to ``_7`` were not run with it.
+   test-top-inject_address_0`` (4,047), the small build's ``ecc_mid_search``,
+   ``inject_single`` and ``inject_double`` (1,406), ``make test-top-ecc`` (1),
+   ``make test-top-host_inject`` (5, each of the five altered writes seen) and the idle
+   ``make test-top-host_inject_arm`` and ``make test-top-host_inject_meet``. The wide
+   build's campaigns and ``test-top-inject_address_1`` to ``_7`` were not run with it.
 
 Windows come from the same pixel's coarse histogram of the same frame
    Every entry on the ctx channel must equal ``ref_peak`` on that pixel's coarse words as
@@ -243,8 +251,10 @@ Records
    frame's timestamp, and equal ``ref_fine`` on the pixel's fine words, the context of its
    frame, the shadow calibration and the frame's degraded flag from the tracker. A record
    with no fine histogram or no context behind it fails. Records with cause deadline are
-   counted and not modelled. A record with cause sequence must belong to an aborted frame and
-   come after every record of the frames before it, and one with cause watchdog to a frame
+   counted, and ``test-top-awready_late`` also compares each with the model's record of the
+   frame's number, timestamp and degraded flag with no returns. A record with cause
+   sequence must belong to an aborted frame and come after every record of the frames
+   before it, and one with cause watchdog to a frame
    that ended. Both must equal the model's record of the frame's number, timestamp and
    degraded flag with no returns, and a context entry given up by the watchdog must equal the
    model's empty entry. A frame's timestamp must be the prescaled count of cycles since reset
@@ -368,9 +378,12 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        a frame and read back, the self-test refused while enabled or in a frame, a storm, the full queue and LOST, a
        vector 0 to 3 cycles before a pop on a full queue
      - :doc:`registers`
-   * - ``test-top-small-registers``
-     - The same in the small build, where the entry after the last of ``LG`` and ``WINDOW``
-       is unmapped, so their index range is checked too
+   * - ``test-top-small-registers``, ``test-top-wide-registers``
+     - The same in the small and the wide build. ``BUILD`` and the reset value of
+       ``FINE_SCALE`` come from the model's rule of :doc:`registers` (Build values), so
+       each build is held to its own values (``BUILD`` 0x020A_6720 and ``FINE_SCALE``
+       6,144 in the small build). In the small build the entry after the last of ``LG``
+       and ``WINDOW`` is unmapped, so their index range is checked too
      - :doc:`registers`
    * - ``test-top-registers_header``
      - Every register of ``sw/bmb_tcspc_regs.h`` (addresses through ``dv/tb/bmb_tb_header.c``
@@ -562,13 +575,14 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        bits ``TABLE_UNCORRECTABLE`` only, STALE and nothing counted at ``MAX_AGE`` 0, the
        record and nothing counted after the restore
    * - ``test-top-maint_stream``
-     - Frame 0 of 64, 16 and 24 shots with both lanes busy in every cycle. From the first
-       marker both lanes hit one word (pixel 9, tick 4,321), and six host reads of that word
-       are made 1,500 cycles apart, then a pattern is written to a fine-half row of the same
-       bank, read back, zeroed and read back. From coarse shot 20 the one-bank stream covers
-       every word of that bank, and the same write cycle is made on the next row, with four
-       reads of coarse words the stream hits. Two more frames of a scene follow. Every GO is
-       set up at a known edge and ``MAINT_STATUS`` is polled back to back
+     - On the idle block a pattern is written to a fine-half row of the bank that the stream
+       will hit, read back, zeroed and read back, and the same on the next row, because
+       writes are refused while frames run. Then frame 0 of 64, 16 and 24 shots with both
+       lanes busy in every cycle. From the first marker both lanes hit one word (pixel 9,
+       tick 4,321), and six host reads of that word are made 1,500 cycles apart. From coarse
+       shot 20 the one-bank stream covers every word of that bank, with four reads of coarse
+       words the stream hits. Two more frames of a scene follow. Every GO is set up at a
+       known edge and ``MAINT_STATUS`` is polled back to back
      - :doc:`registers` (Maintenance) and :doc:`accumulator` (Response time): DONE within
        26 cycles of the GO write's access phase (checked as 28 cycles from its setup edge,
        because the polls are two cycles apart), each response on ``maint_rsp_valid`` within
@@ -598,6 +612,27 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        not every record of the frame in the ring at its end, ``RING_DROP_FULL`` and
        ``RING_DROP_FIFO`` 0, every pixel of every frame in the ring, every record equal to
        the model's
+   * - ``test-top-awready_late``
+     - Frames of 64, 16 and 24 shots with a target on every pixel and a ``MAX_AGE`` of 60
+       ticks on the odd pixels. Once the estimator has put out a quarter of frame N's
+       records, AWREADY is held low until fine shot 12 of frame N + 2, past the run's
+       processing deadline at the gap start of N + 2, then the memory goes back to 70% ready
+     - :doc:`result_store` (Waiting for the record queue), :doc:`sequencer` (Processing
+       deadline): no burst accepted during the stall; one record per pixel of every frame,
+       each in the ring or counted, with ``RING_DROP_FULL`` 0 and the missing records equal
+       to ``RING_DROP_FIFO`` plus ``RING_DROP_AGE``, both above 0; among frame N's pixels
+       without an age limit only a tail missing; RESULT_OVERFLOW set; a deadline record for
+       every pixel of frame N + 1; every later frame complete with cause 0; every record
+       equal to the model's, deadline records included; every W beat within its pixel's
+       age limit; both invariants
+   * - ``test-top-ring_rearm_disable``
+     - Frames of 64, 16 and 24 shots. B responses are held once a frame's records flow,
+       until two closed bursts wait for theirs. ``RING_CTRL.ENABLE`` is then cleared, set
+       and cleared again within the re-arm wait, the responses are released, and a fresh
+       enable is followed by one more frame
+     - :doc:`result_store` (Disabling and enabling): ``RING_WPTR`` 0 straight after the
+       enable and still 0 after the old ring's OKAY responses; after the fresh enable every
+       record in its slot and ``RING_WPTR`` equal to the records answered OKAY
    * - ``test-top-inject_single``
      - Frames of 64, 16 and 24 shots. One bit flipped through the macro model in each of the
        39 positions of each of the three columns, one flip per pixel, in the coarse half of
@@ -1164,13 +1199,14 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        each restored entry read as its record with no counter moved
      - as specified
    * - ``test-top-maint_stream``
-     - 18 host requests under both lanes busy, worst 26 cycles from the GO setup edge to the
-       setup edge of the read that saw DONE, worst 23 cycles from the take to the response
-       on ``maint_rsp_valid``; the six reads of the streamed word found counter 3 at 4,095
-       and clip counts from 3,191 to 21,109, each inside the events the word had received
-       (for example 7,286 against 6,882 to 7,316); fine rows read back exact; 33,720 events
-       dropped by the one-bank stream, all counted, 384 records exact. Small build (run on
-       the small simulator, not in ``make test``): 18 requests, worst 22 and 18 cycles
+     - 18 host requests, 8 on the idle block and 10 under both lanes busy, worst 24 cycles
+       from the GO setup edge to the setup edge of the read that saw DONE, worst 21 cycles
+       from the take to the response on ``maint_rsp_valid``; the six reads of the streamed
+       word found counter 3 at 4,095 and clip counts from 3,181 to 21,133, each inside the
+       events the word had received (for example 7,276 against 6,882 to 7,308); fine rows
+       read back exact; 33,718 events dropped by the one-bank stream, all counted, 384
+       records exact. Small build, before the writes moved to the idle block (run on the
+       small simulator, not in ``make test``): 18 requests, worst 22 and 18 cycles
      - 26 cycles from the GO access phase, 24 from the take
    * - ``test-top-maint_timeout``
      - BUSY alone 8,189 cycles after the GO setup, 0x0000_0006 (answer lost) and
@@ -1185,6 +1221,17 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        after; ``RING_DROP_FULL`` and ``RING_DROP_FIFO`` 0, 384 records exact. Small build
        (small simulator): 8 before, 24 during, the rest after, none dropped
      - no record lost
+   * - ``test-top-awready_late``
+     - frame 0: 32 records out and 31 in the ring when AWREADY fell at cycle 129,077, no
+       burst accepted until it rose at cycle 340,877 (fine shot 12 of frame 2); frame 0's
+       128 records (66 with cause 0, 62 with cause deadline) left 49 in the ring, 63 in
+       ``RING_DROP_FIFO`` and 16 in ``RING_DROP_AGE``, the even pixels missing from pixel
+       66 on and 48 odd pixels missing; frame 1 with 128 deadline records, all in the ring;
+       frames 2 to 4 complete with cause 0; 450 records exact and 190 deadline records equal
+       to the model's; 561 W beats, none beyond its age limit; ``RING_DROP_FULL`` 0,
+       ``DEADLINE_MISSES`` 2, RESULT_OVERFLOW set; 2,089 events cleared by the two stopped
+       scans, the invariant exact for the rest
+     - every pixel one record or one count
 
 Run time
 ~~~~~~~~
@@ -1468,7 +1515,22 @@ its stimulus, the expected and the seen result and the section that decides it. 
 still runs and prints its figures and its failure, but does not fail the run. A listed test
 that passes prints a note that it should be taken off the list.
 
-No test is listed at present. ``test-top-host_inject_meet`` failed at first, because
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 25 25
+
+   * - Test
+     - Stimulus
+     - Expected
+     - Seen
+   * - ``test-top-ring_rearm_disable``
+     - two closed bursts of the first ring wait behind held B responses while
+       ``RING_CTRL.ENABLE`` is cleared, set and cleared again; then both answer OKAY
+     - ``RING_WPTR`` stays 0 (:doc:`result_store`, Disabling and enabling)
+     - the design's ``a_wptr_okay`` assertion fails at the first old response; with
+       assertions off ``RING_WPTR`` reads 4, the two bursts' records
+
+Earlier, ``test-top-host_inject_meet`` failed at first, because
 :doc:`registers` (Injection) said only that an ARM write meeting the clear of ARM "takes
 effect one cycle later", which the test read as ARM reading 0 for one more cycle, while the
 block shows ARM as 1 from the cycle after the write and delays only the arm that reaches
@@ -1495,6 +1557,13 @@ the two addresses' codes of a zero word. The Frame sequencer document says that 
 abort queue frees an entry once the first queued frame "is sent" but not whether that is
 when the frame is handed to the estimator or when its last record leaves, so
 ``test-top-abort_queue_full`` sends markers again only after every record of that frame.
+
+``test-top-awready_late`` does not judge how many of the stalled run's records get into
+the result store before its processing deadline (:doc:`result_store` gives about 40), only
+that those dropped at the record queue are the run's last ones. It prints
+``DEADLINE_MISSES`` without judging it. The events of a half whose scan a deadline stopped
+leave the invariant two shots before the end of the next gap, by which time the half has
+been cleared. The testbench does not see the clear itself.
 
 The marker tests leave two outcomes open. :doc:`sequencer` (Lost markers) gives the shots
 lost at a frame end from index ``T`` on to the new frame, but after a re-grid the new frame
@@ -1556,9 +1625,7 @@ for an accumulator that has not answered, which a working block never is. The an
 that request is lost rather than given late, so a late host answer is not driven by this
 test. The expiry is judged three cycles either side of the edge that :doc:`registers`
 (Request bound) gives. ``test-top-maint_stream`` runs in the default build only, and it
-writes only fine-half rows that no frame uses at that time, because a write into a counted
-word would change the histogram under the block. ``test-top-ecc`` is not part of the
-trusted ``LOSS`` check, because it places its faults without telling the scoreboard.
+makes its writes on the idle block, so its write requests are not timed under traffic.
 
 The cases of :doc:`design_review` R11 and R12 for the last-good table are in
 ``test-top-sweep_stale`` (a stored bit flipped before the first sweep, reads after each wrap
