@@ -166,7 +166,9 @@
 
   // An uncorrectable alteration spoils its word from the write that stores it, so the
   // scoreboard leaves the word's clip count out of LOSS until an increment restarts it. The
-  // altered write is the first change of the armed column after the arm.
+  // altered write is taken as the first change of the armed column after the arm. A
+  // self-test that writes the word first, as in test-top-host_inject_arm, marks it early,
+  // which does no harm there because that test scans nothing.
   bit hi_spoil_on;
   int unsigned hi_spoil_bank;
   int unsigned hi_spoil_column;
