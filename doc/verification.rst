@@ -268,7 +268,9 @@ Ring
    ``test-top-ring_wrap``), fails if it is ahead of
    the records whose every beat has an OKAY response, and then writes it to ``RING_RPTR``.
    At the end ``RING_WPTR`` must equal those records up to the first error response, and
-   ``RING_SENT`` all OKAY records.
+   ``RING_SENT`` all OKAY records of the ring since the last enable. The bursts of an
+   earlier ring all answer during the re-arm wait, so their responses count in neither,
+   and neither does the late response of a burst that timed out.
 
 Record age and the last-good table
    The testbench keeps its own timestamp, which advances every ``TS_PRESCALE + 1`` cycles
@@ -278,7 +280,8 @@ Record age and the last-good table
    frame's first marker. For every W beat the check code must be right, the frame must have
    started, the record must not belong to a frame the sweep marked, and its age at the
    earliest cycle it can have been committed (32 cycles before its burst's AWVALID, and not
-   before the estimator put it out) must be within ``MAX_AGE`` of its pixel. The same age
+   before the estimator put it out) must be within ``MAX_AGE`` of its pixel. A W beat may
+   come before its AW handshake, but not before its AW is offered. The same age
    check applies to every entry read out of the table as data. The table model keeps, per
    pixel, every good record the estimator produced that was not marked, and accepts a read
    that matches the newest one surely written before the read, or any later one that may
@@ -705,8 +708,8 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        ``RING_HALTED``, ``RING_ERR_ADDR`` and ``RING_ERR_CAUSE`` of the burst, the timeout
        halt seen within 48 cycles after the last W beat plus ``WATCHDOG``, one RING_ERROR
        vector, a whole frame's records in ``RING_DROP_FULL``, the error registers cleared by
-       the re-arm, the forgotten bursts' responses in neither ``RING_WPTR`` nor
-       ``RING_SENT``, the next frames' records in the ring
+       the re-arm, the responses of the timed-out burst and of the bursts behind it in
+       neither ``RING_WPTR`` nor ``RING_SENT``, the next frames' records in the ring
    * - ``test-top-watchdogs``
      - ``WATCHDOG`` of 200 cycles for three frames, 12 cycles through one peak search, then
        0, with AW and W always ready and B within 8 cycles

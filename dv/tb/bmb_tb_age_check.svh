@@ -13,6 +13,8 @@ class bmb_tb_age_check;
   longint pending_cycle;
   longint pending_tick;
   bit pending_valid;
+  // W beats of the offered AW sent before its handshake
+  int unsigned pending_beats;
 
   longint beats;
   longint entries;
@@ -38,11 +40,13 @@ class bmb_tb_age_check;
     offer_tick.delete();
     offer_beats.delete();
     pending_valid = 1'b0;
+    pending_beats = 0;
   endfunction
 
   // AWVALID rises for a new burst (it stays high until AWREADY)
   function void aw_offered(longint cycle);
     pending_valid = 1'b1;
+    pending_beats = 0;
     pending_cycle = cycle;
     pending_tick = table_model.ts.at(cycle - 32) - table_model.ts.slack();
   endfunction
@@ -52,21 +56,29 @@ class bmb_tb_age_check;
       violation("AW handshake without an offer");
       return;
     end
-    offer_cycle.push_back(pending_cycle);
-    offer_tick.push_back(pending_tick);
-    offer_beats.push_back(beats_in_burst);
+    if (beats_in_burst > pending_beats) begin
+      offer_cycle.push_back(pending_cycle);
+      offer_tick.push_back(pending_tick);
+      offer_beats.push_back(beats_in_burst - pending_beats);
+    end
     pending_valid = 1'b0;
+    pending_beats = 0;
   endfunction
 
-  // One W beat; W never runs ahead of its AW in this block (Result store, Bursts)
+  // One W beat. W never runs ahead of its AW's offer, but may come before the AW handshake
+  // (Result store, Bursts).
   function void w_beat(bit [AxiDataBits-1:0] data);
     record_t full = data;
     longint cycle;
     longint tick;
     longint margin;
     beats++;
-    if (offer_cycle.size() == 0) begin
-      violation($sformatf("W beat of pixel %0d ahead of its AW handshake", full.body.pixel));
+    if (offer_cycle.size() == 0 && pending_valid) begin
+      cycle = pending_cycle;
+      tick = pending_tick;
+      pending_beats++;
+    end else if (offer_cycle.size() == 0) begin
+      violation($sformatf("W beat of pixel %0d ahead of its AW", full.body.pixel));
       cycle = tb_cycle;
       tick = table_model.ts.at(tb_cycle) - table_model.ts.slack();
     end else begin

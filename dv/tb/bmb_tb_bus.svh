@@ -99,7 +99,7 @@ class bmb_tb_burst;
   int unsigned aw_cycle;
   int unsigned ring;
   bit withheld;
-  bit forgotten;
+  bit expired;
 endclass
 
 typedef struct {
@@ -155,7 +155,7 @@ class bmb_tb_axi_mem;
   int unsigned wptr_records;
   bit halted;
   int unsigned error_responses;
-  int unsigned forgotten_records;
+  int unsigned expired_records;
   int unsigned violations;
   int unsigned peak_outstanding;
   int unsigned stall_aw;
@@ -180,11 +180,11 @@ class bmb_tb_axi_mem;
   endfunction
 
   // The response timeout halted the ring at this burst (the testbench saw the halt). The
-  // writer forgets every burst still waiting for its response, whose responses then count
-  // nowhere (Result store, Response watchdog).
+  // burst keeps its place, and its late response counts nowhere (Result store, Response
+  // watchdog).
   function void timed_out(bit [AxiAddrBits-1:0] addr);
-    foreach (address_queue[index]) address_queue[index].forgotten = 1'b1;
-    foreach (response_queue[index]) response_queue[index].forgotten = 1'b1;
+    foreach (address_queue[index]) if (address_queue[index].addr == addr) address_queue[index].expired = 1'b1;
+    foreach (response_queue[index]) if (response_queue[index].addr == addr) response_queue[index].expired = 1'b1;
     if (halted) return;
     halted = 1'b1;
     halt_addr = addr;
@@ -359,15 +359,18 @@ class bmb_tb_axi_mem;
         end
         if (burst.withheld) withheld_pending = 1'b0;
         // RING_WPTR stops at the first error response (Result store, Responses and errors).
-        // Responses of a ring before the last enable move neither the pointer nor the halt.
-        if (burst.forgotten) begin
-          forgotten_records += burst.beats;
+        // The bursts of a ring before the last enable all answer within the re-arm wait, and
+        // their responses move nothing, RING_SENT included.
+        if (burst.expired) begin
+          expired_records += burst.beats;
+        end else if (burst.ring != ring) begin
+          if (burst.resp != 2'b00) error_responses++;
         end else if (burst.resp == 2'b00) begin
           okay_records += burst.beats;
-          if (!halted && burst.ring == ring) wptr_records += burst.beats;
+          if (!halted) wptr_records += burst.beats;
         end else begin
           error_responses++;
-          if (!halted && burst.ring == ring) begin
+          if (!halted) begin
             halted = 1'b1;
             halt_addr = burst.addr;
             halt_cause = burst.resp;

@@ -751,7 +751,7 @@
     check_ring_halt(2'd1, "response timeout");
     check_halted_frame("response timeout");
 
-    // The re-arm does not wait for the forgotten bursts; their late responses count nowhere
+    // The re-arm waits for the withheld response, which then counts nowhere
     rearm_ring("response timeout");
     axi.withhold_release = 1'b1;
     while (axi.withheld_pending) cycles(16);
@@ -781,8 +781,8 @@
     // Records are dropped on purpose here, so the ring holds fewer than every frame's; the
     // drop counters account for the rest in final_checks
     final_checks(1'b1);
-    $display("FIGURE ring_errors error responses %0d records in the ring %0d of a previous ring %0d of forgotten bursts %0d",
-             axi.error_responses, sb.ring_records, sb.old_ring_records, axi.forgotten_records);
+    $display("FIGURE ring_errors error responses %0d records in the ring %0d of a previous ring %0d of timed-out bursts %0d",
+             axi.error_responses, sb.ring_records, sb.old_ring_records, axi.expired_records);
   endtask
 
   // Engine watchdogs below the estimator's computing time per pixel with a target. The AI
