@@ -1099,7 +1099,8 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
    * - ``test-top-ring_errors``
      - SLVERR and DECERR: 128 records dropped while halted, the next frame's 128 records in
        the ring after the re-arm; timeout: halt seen by a read set up eight cycles after the
-       last W beat plus ``WATCHDOG`` (reads every eight cycles), 4 records of forgotten bursts
+       last W beat plus ``WATCHDOG`` (reads every eight cycles), the timed-out burst's
+       record and the 4 records of the bursts behind it answered during the re-arm wait and
        counted nowhere
      - as specified
    * - ``test-top-watchdogs``
