@@ -399,6 +399,7 @@
     bit [31:0] uncorrectable;
     bit [31:0] events;
     int unsigned double_frame;
+    sb.check_trusted_loss = 1'b1;
     reset_block();
     wait_cleared();
     setup_block(64, 16, 24);
@@ -415,6 +416,7 @@
     double_frame = sb.frames.frame;
     cycles(2000);
     flip_word_bits(0, DoublePixel, 5, 0, 2);
+    sb.spoil_word(0, DoublePixel, 5);
     run_frames(1);
     stop_frames();
     drain_block();
@@ -1436,6 +1438,8 @@
       "axi_wfirst": test_axi_wfirst();
       "maint_write_busy": test_maint_write_busy();
       "turnaround_late": test_turnaround_late();
+      "awready_late": test_awready_late();
+      "ring_rearm_disable": test_ring_rearm_disable();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
