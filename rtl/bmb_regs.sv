@@ -479,7 +479,9 @@ module bmb_regs
   );
 
   // Configuration registers
-  bmb_regs_config u_config (
+  bmb_regs_config #(
+      .Cfg(Cfg)
+  ) u_config (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .addr_i         (addr),

@@ -4,7 +4,9 @@
 // filled in by the unit.
 module bmb_regs_config
   import bmb_pkg::*;
-(
+#(
+    parameter bmb_cfg_t Cfg = CfgDefault
+) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  logic  [ApbAddrBits-1:0] addr_i,
@@ -63,10 +65,18 @@ module bmb_regs_config
   localparam logic [7:0] PeakKReset = 8'h50;
   localparam logic [Taps-1:0][7:0] TapsReset = {8'd0, 8'd1, 8'd2, 8'd1};
   localparam logic [7:0] FineKReset = 8'h30;
-  localparam logic [15:0] FineScaleReset = 16'd3072;
   localparam logic [3:0] FineSpanReset = 4'd4;
   localparam logic [IrqSources-1:0] EventEnableReset = '1;
   localparam logic [4:0] RingSizeReset = 5'd4;
+
+  // FINE_SCALE at reset scales the coarse ambient to one fine bin of this build at the reset
+  // shot counts, floored to Q0.16
+  function automatic longint unsigned fine_scale_reset(bmb_cfg_t cfg);
+    return (64'(FineShotsReset) * 64'(cfg.FineBinTicks) << 16)
+        / (64'(CoarseShotsReset) * 64'(coarse_bin_ticks(cfg)));
+  endfunction
+
+  localparam logic [15:0] FineScaleReset = 16'(fine_scale_reset(Cfg));
 
   logic                         enable_q;
   logic  [    SeqBits-1:0]      coarse_shots_q;
@@ -264,6 +274,11 @@ module bmb_regs_config
   end
 
   assign event_enable_o = event_enable_q;
+
+  // Build checks
+  if (fine_scale_reset(Cfg) > 64'hFFFF) begin : gen_bad_fine_scale
+    $error("FINE_SCALE reset value %0d does not fit 16 bits", fine_scale_reset(Cfg));
+  end
 
   // Assertions
 `ifndef SYNTHESIS

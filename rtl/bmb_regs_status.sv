@@ -91,6 +91,8 @@ module bmb_regs_status
       AddrId: read_value_o = IdValue;
       AddrBuild: begin
         read_value_o = data_t'({
+          4'($clog2(Cfg.FineBinTicks)),
+          3'b000,
           5'(Cfg.CounterBits),
           4'($clog2(Cfg.FineBins)),
           4'($clog2(Cfg.CoarseBins)),
@@ -167,8 +169,9 @@ module bmb_regs_status
 
   // Assertions
 `ifndef SYNTHESIS
-  // BUILD holds the pixel count in eight bits and the counter width in five
-  initial assert (Cfg.Pixels < 256 && Cfg.CounterBits < 32);
+  // BUILD holds the pixel count in eight bits, the counter width in five and the fine bin
+  // width as a four-bit shift
+  initial assert (Cfg.Pixels < 256 && Cfg.CounterBits < 32 && $clog2(Cfg.FineBinTicks) < 16);
 `endif
 
 endmodule
