@@ -439,7 +439,7 @@ are described in :doc:`registers`.
      - ``BUILD``
      - RO
      - [7:0] ``Cfg.Pixels``, [11:8] log2 ``Cfg.CoarseBins``, [15:12] log2 ``Cfg.FineBins``,
-       [20:16] ``Cfg.CounterBits``
+       [20:16] ``Cfg.CounterBits``, [27:24] FINE_TICKS_LOG2, log2 ``Cfg.FineBinTicks``
      - not writable
    * - 0x008
      - ``CTRL``
@@ -517,9 +517,9 @@ are described in :doc:`registers`.
    * - 0x04C
      - ``FINE_SCALE``
      - RW idle
-     - [15:0] Q0.16 (3072). Fine shots times fine bin width over coarse shots times coarse
-       bin width, which scales the coarse ambient to one fine bin. The reset value suits the
-       default and wide builds with the default shot counts, and the small build needs 6144
+     - [15:0] Q0.16 (set by the build, see :doc:`registers`, Build values). Fine shots
+       times fine bin width over coarse shots times coarse bin width, which scales the
+       coarse ambient to one fine bin
      - next cycle
    * - 0x050
      - ``FINE_SPAN``

@@ -155,6 +155,50 @@ to the ring's size. To move a small ring to a larger size at an address that is 
 for the small one, write the new base first (for example 0 or a suitably aligned address),
 then the size.
 
+Build values
+------------
+
+Software tells the builds apart by ``BUILD``. Next to the pixel count, the two bin counts
+and the counter width it holds the fine bin width as a shift, FINE_TICKS_LOG2 in bits
+27:24. We give a shift rather than a tick count because that is how a driver uses it. Fine
+bin ``i`` of a window that starts at tick ``base`` begins at tick
+``base + (i << FINE_TICKS_LOG2)``.
+
+The reset value of ``FINE_SCALE`` is the background scale of :doc:`fine` (Background) at
+the reset shot counts of 400 coarse and 1,200 fine shots, floored to Q0.16:
+
+``FINE_SCALE = floor(65536 * 1200 * Cfg.FineBinTicks / (400 * 16384 / Cfg.CoarseBins))``
+
+The value is computed when the RTL is elaborated, and a build whose value does not fit the
+16 bits of the field fails to elaborate. The register does not follow later writes of
+``COARSE_SHOTS`` or ``FINE_SHOTS``, so a host that changes a shot count writes
+``FINE_SCALE`` by the same rule with its own counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 20 22 22
+
+   * - Build
+     - Fine bin (ticks)
+     - Coarse bin (ticks)
+     - ``BUILD``
+     - ``FINE_SCALE`` at reset
+   * - default
+     - 1
+     - 64
+     - 0x000C_7880
+     - 3,072
+   * - small
+     - 4
+     - 128
+     - 0x020A_6720
+     - 6,144
+   * - wide
+     - 1
+     - 64
+     - 0x000E_7880
+     - 3,072
+
 Ring control
 ------------
 
