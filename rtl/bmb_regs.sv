@@ -215,6 +215,7 @@ module bmb_regs
   logic                                            maint_mapped;
   logic                                            maint_writable;
   logic                                            maint_value_ok;
+  logic                                            maint_idle_only;
 
   assign addr = {paddr_i[ApbAddrBits-1:2], 2'b00};
   assign index = paddr_i[TableSelectLow-1:2];
@@ -311,7 +312,7 @@ module bmb_regs
   end
 
   assign idle_only = (target inside {WrOffset, WrWalk, WrSelftest})
-      || ((target == WrConfig) && config_idle_only);
+      || ((target == WrConfig) && config_idle_only) || ((target == WrMaint) && maint_idle_only);
 
   // APB transfer
   assign setup = psel_i && !penable_i;
@@ -531,6 +532,7 @@ module bmb_regs
       .mapped_o         (maint_mapped),
       .writable_o       (maint_writable),
       .value_ok_o       (maint_value_ok),
+      .idle_only_o      (maint_idle_only),
       .frame_i          (seq_stat_i.frame),
       .selftest_busy_i  (selftest_owns),
       .maint_busy_o     (host_maint_busy),
@@ -657,6 +659,9 @@ module bmb_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(host_maint_valid && st_maint_valid));
   assert property (@(posedge clk_i) disable iff (!rst_ni) selftest_pending |-> !host_maint_owns);
   assert property (@(posedge clk_i) disable iff (!rst_ni) host_maint_pending |-> !st_maint_valid);
+  // A host write request starts only on an idle block
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_done && (target_q == WrMaint) && maint_idle_only |-> $past(idle));
 `endif
 
 endmodule

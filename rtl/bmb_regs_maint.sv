@@ -21,6 +21,7 @@ module bmb_regs_maint
     output logic                         mapped_o,
     output logic                         writable_o,
     output logic                         value_ok_o,
+    output logic                         idle_only_o,
     input  logic       [  FrameBits-1:0] frame_i,
     input  logic                         selftest_busy_i,
     output logic                         maint_busy_o,
@@ -249,6 +250,9 @@ module bmb_regs_maint
       value_ok_o = !maint_busy_q && !maint_pending_q && !selftest_busy_i;
     end
   end
+
+  // Every histogram row is live while frames run, so a host write request is idle-only
+  assign idle_only_o = (addr == AddrMaintCtrl) && wdata_i[MaintGoBit] && wdata_i[MaintWriteBit];
 
   // Error log. A clear and an event in one cycle log the event.
   assign log_clear = write_i && (addr == AddrErrlogKind);
