@@ -66,7 +66,8 @@ The others take wait states, as listed below, where ``t`` is the cycle of the se
      - 1
      - The pixel index goes to the ingress or the fine estimator from the setup phase on,
        and the entry arrives one cycle later.
-   * - Write of an idle-only register (``RW idle`` in the map)
+   * - Write of an idle-only register (``RW idle`` in the map), and a write of
+       ``MAINT_CTRL`` with GO and WRITE set
      - 1
      - ``STATUS.IDLE`` is sampled in the first access cycle and decides ``PSLVERR`` in the
        next.
@@ -113,8 +114,8 @@ holds:
   ``MAX_AGE`` and ``CONTEXT`` hold ``Cfg.Pixels`` entries, ``WALK`` holds 64);
 * a write goes to a read-only register;
 * a write has ``PSTRB`` other than ``4'hF``;
-* a write goes to an idle-only register while ``STATUS.IDLE`` is low (sampled in the first
-  cycle of the access phase);
+* a write goes to an idle-only register, or writes ``MAINT_CTRL`` with GO and WRITE set,
+  while ``STATUS.IDLE`` is low (sampled in the first cycle of the access phase);
 * a written value is out of range (see `Range checks`_);
 * a write sets ``CTRL.ENABLE`` while the self-test runs;
 * a write sets ``SELFTEST_CTRL.GO`` while ``CTRL.ENABLE`` is set.
@@ -306,12 +307,25 @@ leaves them as written.
 The ``MAINT`` registers can be written at any time, also while frames run, except while
 ``MAINT_STATUS.BUSY`` or ``MAINT_STATUS.PENDING`` is set, while the self-test runs, which uses
 the same port, and while ``SELFTEST_STATUS.PENDING`` is set after a self-test timeout. A host
-request that is still open when the self-test starts is finished first. Note that a
-maintenance write into a half that is being accumulated or scanned changes the histogram
-under the block, so while frames run the host writes only rows it owns (for example the
-three test rows of the self-test, see `Self-test`_). Reads are safe at any time.
+request that is still open when the self-test starts is finished first.
 
-For example, to store a word with a wrong check byte and read it back through the decoder:
+A write request, that is a ``MAINT_CTRL`` write with GO and WRITE set (normal or raw), is
+also idle-only. While frames run every row of every bank holds a live histogram word, so a
+write would change counts under the block. The write is refused with ``PSLVERR`` while
+``STATUS.IDLE`` is low, which is sampled in the first cycle of the access phase as for the
+other idle-only registers, and then starts nothing and changes no register. Read requests
+(GO without WRITE) and writes of the other ``MAINT`` registers are taken while frames run,
+and a read is answered within the bound below.
+
+A word written on an idle block stays in the SRAM and is part of the next frame's histogram,
+so its counters and clip count add to that frame's. Note that ``STATUS.IDLE`` can be high
+between two frames while ``CTRL.ENABLE`` is set. A frame that starts before the write has
+reached the SRAM loses the events it counted in that word before, because the write replaces
+the word. To avoid this, the host writes words while ``CTRL.ENABLE`` is low and waits for
+DONE before it sets ENABLE.
+
+For example, to store a word with a wrong check byte on an idle block and read it back
+through the decoder:
 
 1. write ``MAINT_ADDR`` with the bank and row, ``MAINT_DATA0`` to ``2`` with the data and
    ``MAINT_CHECK`` with the check bits;
@@ -560,12 +574,12 @@ reads 0x0006_0706 once PENDING has cleared (DONE, TIMEOUT, CORRECTED, DOUBLE, AD
 
 We chose the bound with a wide margin over the longest wait a working block can cause. A
 table request waits at most 300 cycles behind the wrap sweep and the record updates
-(:doc:`interface`, Last-good table). On an idle block a maintenance request waits only
-behind a clear, at most a clear of both halves (2,049 cycles in the default build,
-:doc:`accumulator`, Clear engine), and in step 0 also behind one host maintenance request
-that meets the same clear. That is about a quarter of the bound. Note that a host request
-that is abandoned itself takes the whole of step 0, so a self-test started behind it times
-out in step 0 as well.
+(:doc:`interface`, Last-good table). A maintenance request is answered within 24 cycles of
+being taken under any traffic, a clear included, because its slot in every 16 cycles ranks
+above a clear write (:doc:`accumulator`, Port priority). In step 0 the self-test also waits
+for an open host request, which reads DONE within 26 cycles of its GO write. Note that a
+host request that is abandoned itself takes the whole of step 0, so a self-test started
+behind it times out in step 0 as well.
 
 Late answers
 ~~~~~~~~~~~~
