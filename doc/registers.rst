@@ -339,7 +339,9 @@ takes the request in that first cycle and answers it within 24 cycles, under any
 (:doc:`accumulator`, Maintenance port). DONE reads 1 from the cycle after the response. So
 DONE reads 1 at the latest 26 cycles after the access phase of the GO write, which is the
 bound the host sees. For example, a GO write whose access phase is in cycle 100 is taken
-in cycle 101, answered by cycle 125 and reads DONE from cycle 126 at the latest.
+in cycle 101, answered by cycle 125 and reads DONE from cycle 126 at the latest. A write
+request has one wait state for its idle check, so its access phase takes two cycles, and
+the cycles are counted from the second.
 
 Request bound
 ~~~~~~~~~~~~~
