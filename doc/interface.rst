@@ -450,8 +450,8 @@ are described in :doc:`registers`.
      - ``STATUS``
      - RO
      - [0] IDLE, [1] CLEARED, [3:2] PHASE (0 idle, 1 coarse, 2 gap, 3 fine), [4]
-       RING_HALTED, [5] SELFTEST_BUSY, [27:16] FRAME. All zero in reset, IDLE and CLEARED
-       set after the power-up clear
+       RING_HALTED, [5] SELFTEST_BUSY, [6] RING_REARM, [27:16] FRAME. All zero in reset,
+       IDLE and CLEARED set after the power-up clear
      - not writable
    * - 0x010
      - ``COARSE_SHOTS``

@@ -208,7 +208,9 @@ Ring control
 the same cycle, and the result store restarts its own pointers, so ``RING_WPTR`` reads 0
 from that cycle on. A write of 1 while the ring is already enabled changes nothing. The host
 writes ``RING_RPTR`` after it has consumed records. ``RING_LEVEL`` sets the threshold on
-unread records.
+unread records. ``STATUS.RING_REARM`` reads 1 while the ring writer waits after an enable
+for the responses of the earlier rings' bursts, as described in :doc:`result_store`
+(Disabling and enabling).
 
 Interrupts
 ----------

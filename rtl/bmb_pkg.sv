@@ -550,6 +550,7 @@ package bmb_pkg;
     logic [31:0] table_check_errors;
     logic [31:0] sweeps;
     logic [31:0] sweep_marked;
+    logic ring_rearm;
   } result_stat_t;
 
 endpackage

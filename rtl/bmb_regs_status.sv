@@ -75,6 +75,7 @@ module bmb_regs_status
   localparam data_t IdValue = 32'h424D_5443;
   localparam int unsigned StatusHaltedBit = 4;
   localparam int unsigned StatusSelftestBit = 5;
+  localparam int unsigned StatusRearmBit = 6;
   localparam int unsigned StatusFrameLow = 16;
   localparam int unsigned SelftestTimeoutBit = 2;
   localparam int unsigned SelftestPendingBit = 3;
@@ -103,6 +104,7 @@ module bmb_regs_status
         read_value_o = data_t'({seq_stat_i.phase, seq_stat_i.cleared, idle_i});
         read_value_o[StatusHaltedBit] = result_stat_i.halted;
         read_value_o[StatusSelftestBit] = selftest_busy_i;
+        read_value_o[StatusRearmBit] = result_stat_i.ring_rearm;
         read_value_o[StatusFrameLow+:FrameBits] = seq_stat_i.frame;
       end
       AddrTimestamp: read_value_o = data_t'(seq_stat_i.timestamp);
