@@ -439,7 +439,7 @@ are described in :doc:`registers`.
      - ``BUILD``
      - RO
      - [7:0] ``Cfg.Pixels``, [11:8] log2 ``Cfg.CoarseBins``, [15:12] log2 ``Cfg.FineBins``,
-       [20:16] ``Cfg.CounterBits``
+       [20:16] ``Cfg.CounterBits``, [27:24] FINE_TICKS_LOG2, log2 ``Cfg.FineBinTicks``
      - not writable
    * - 0x008
      - ``CTRL``
@@ -450,8 +450,8 @@ are described in :doc:`registers`.
      - ``STATUS``
      - RO
      - [0] IDLE, [1] CLEARED, [3:2] PHASE (0 idle, 1 coarse, 2 gap, 3 fine), [4]
-       RING_HALTED, [5] SELFTEST_BUSY, [27:16] FRAME. All zero in reset, IDLE and CLEARED
-       set after the power-up clear
+       RING_HALTED, [5] SELFTEST_BUSY, [6] RING_REARM, [27:16] FRAME. All zero in reset,
+       IDLE and CLEARED set after the power-up clear
      - not writable
    * - 0x010
      - ``COARSE_SHOTS``
@@ -517,9 +517,9 @@ are described in :doc:`registers`.
    * - 0x04C
      - ``FINE_SCALE``
      - RW idle
-     - [15:0] Q0.16 (3072). Fine shots times fine bin width over coarse shots times coarse
-       bin width, which scales the coarse ambient to one fine bin. The reset value suits the
-       default and wide builds with the default shot counts, and the small build needs 6144
+     - [15:0] Q0.16 (set by the build, see :doc:`registers`, Build values). Fine shots
+       times fine bin width over coarse shots times coarse bin width, which scales the
+       coarse ambient to one fine bin
      - next cycle
    * - 0x050
      - ``FINE_SPAN``
@@ -665,9 +665,10 @@ are described in :doc:`registers`.
      - not writable
    * - 0x1C0
      - ``MAINT_CTRL``
-     - RW
+     - RW, idle with GO and WRITE
      - [0] GO (write 1 to start, reads 0), [1] WRITE, [2] RAW (0)
-     - next cycle. GO starts a request
+     - next cycle. GO starts a request. A write with GO and WRITE set is idle-only, because
+       every histogram row is live while frames run
    * - 0x1C4
      - ``MAINT_ADDR``
      - RW

@@ -75,6 +75,7 @@ module bmb_regs_status
   localparam data_t IdValue = 32'h424D_5443;
   localparam int unsigned StatusHaltedBit = 4;
   localparam int unsigned StatusSelftestBit = 5;
+  localparam int unsigned StatusRearmBit = 6;
   localparam int unsigned StatusFrameLow = 16;
   localparam int unsigned SelftestTimeoutBit = 2;
   localparam int unsigned SelftestPendingBit = 3;
@@ -91,6 +92,8 @@ module bmb_regs_status
       AddrId: read_value_o = IdValue;
       AddrBuild: begin
         read_value_o = data_t'({
+          4'($clog2(Cfg.FineBinTicks)),
+          3'b000,
           5'(Cfg.CounterBits),
           4'($clog2(Cfg.FineBins)),
           4'($clog2(Cfg.CoarseBins)),
@@ -101,6 +104,7 @@ module bmb_regs_status
         read_value_o = data_t'({seq_stat_i.phase, seq_stat_i.cleared, idle_i});
         read_value_o[StatusHaltedBit] = result_stat_i.halted;
         read_value_o[StatusSelftestBit] = selftest_busy_i;
+        read_value_o[StatusRearmBit] = result_stat_i.ring_rearm;
         read_value_o[StatusFrameLow+:FrameBits] = seq_stat_i.frame;
       end
       AddrTimestamp: read_value_o = data_t'(seq_stat_i.timestamp);
@@ -167,8 +171,9 @@ module bmb_regs_status
 
   // Assertions
 `ifndef SYNTHESIS
-  // BUILD holds the pixel count in eight bits and the counter width in five
-  initial assert (Cfg.Pixels < 256 && Cfg.CounterBits < 32);
+  // BUILD holds the pixel count in eight bits, the counter width in five and the fine bin
+  // width as a four-bit shift
+  initial assert (Cfg.Pixels < 256 && Cfg.CounterBits < 32 && $clog2(Cfg.FineBinTicks) < 16);
 `endif
 
 endmodule
