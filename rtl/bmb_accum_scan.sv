@@ -2,7 +2,7 @@
 // zero behind the read, independently of the other banks. The corrected words land in a
 // two-group buffer and leave one per cycle in word order, so a consumer that is always ready
 // gets one word every cycle. After a stop the scan keeps reading and clearing but delivers
-// nothing.
+// nothing, and drops a whole group per cycle.
 module bmb_accum_scan
   import bmb_pkg::*;
 #(
@@ -90,6 +90,9 @@ module bmb_accum_scan
   logic       [    ClipBits-1:0]                out_trusted_clip;
   logic                                         pixel_error_q;
   logic                                         handshake;
+  logic                                         group_drop;
+  logic                                         slot_free;
+  logic                                         pixel_end;
   logic                                         all_read;
   logic       [ ClipSumBits-1:0]                clip_sum_q;
   logic                                         out_valid_q;
@@ -122,12 +125,18 @@ module bmb_accum_scan
   assign deliver_bank = deliver_word_q ^ bank_hash(PixelBits'(deliver_pixel), 3'(deliver_group));
   assign deliver_more = deliver_index_q < Groups;
   assign word_ready = active_q && deliver_more && filled_q[deliver_slot][deliver_bank];
-  assign advance = word_ready && (stopped_q || !out_valid_q || scan_ready_i);
+  assign advance = word_ready && !stopped_q && (!out_valid_q || scan_ready_i);
   assign group_done = advance && (deliver_word_q == BankBits'(Banks - 1));
   assign word_last = (deliver_group == '1) && (deliver_word_q == BankBits'(Banks - 1));
   assign word_data = buffer_q[deliver_slot][deliver_bank];
   assign word_error = buffer_error_q[deliver_slot][deliver_bank];
   assign handshake = out_valid_q && scan_ready_i;
+
+  // Stopped delivery. The rest of the oldest group is dropped in one cycle once all its words
+  // are in, so the buffer never holds the banks back.
+  assign group_drop = stopped_q && active_q && deliver_more && (&filled_q[deliver_slot]);
+  assign slot_free = group_done || group_drop;
+  assign pixel_end = group_drop && (deliver_group == '1);
 
   always_comb begin
     out_next = '0;
@@ -206,12 +215,15 @@ module bmb_accum_scan
         end
       end
 
-      // Hand out the group, then free its slot
+      // Hand out or drop the group, then free its slot
       if (advance) begin
         deliver_word_q <= deliver_word_q + 1'b1;
         pixel_error_q  <= word_last ? 1'b0 : (pixel_error_q || word_error);
       end
-      if (group_done) begin
+      if (group_drop) begin
+        deliver_word_q <= '0;
+      end
+      if (slot_free) begin
         reserved_q[deliver_slot] <= '0;
         filled_q[deliver_slot] <= '0;
         deliver_index_q <= deliver_index_q + 1'b1;
@@ -269,7 +281,7 @@ module bmb_accum_scan
   assign clip_o = clip_q;
 
   // A pixel's error bit goes when its last word is handed out or dropped
-  assign error_clear_o = advance && word_last;
+  assign error_clear_o = (advance && word_last) || pixel_end;
   assign error_clear_half_o = half_q;
   assign error_clear_pixel_o = deliver_pixel;
 
@@ -288,6 +300,7 @@ module bmb_accum_scan
     assert property (@(posedge clk_i) disable iff (!rst_ni) ret_valid_i[bank] |->
                      reserved_q[ret_tag_i[bank]][bank] && !filled_q[ret_tag_i[bank]][bank]);
   end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(advance && group_drop));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {scan_valid_o, clip_valid_o, busy_o, req_o}
   ));
