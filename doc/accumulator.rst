@@ -261,7 +261,9 @@ and the later phases cost at most three cycles. With this rule every scan access
 one of a scan included, is granted within 16 cycles, and the bank asserts that. Under a
 stream that keeps one bank's port busy all the time, with scans started in each of the 16
 phases, the unit test sees no scan access wait more than 15 cycles (``make test-accum``).
-The scan costs the queue at most two port cycles in 16.
+The scan costs the queue at most two port cycles in 16. A stopped scan keeps the same slot
+and otherwise takes only free port cycles, so it costs the queue no more than a delivering
+one.
 
 The maintenance slot is described under `Maintenance port`_.
 
@@ -322,10 +324,18 @@ a clip count of 1,500,000 is reported with 700,000. Together with the restart in
 pipeline (see `ECC`_), a pixel's clip report never holds a count that an uncorrectable word
 supplied.
 
-A pulse on ``scan_cmd_i.stop`` drops the word waiting at the output and stops delivery and
-clip reports. The banks keep reading and clearing until the whole half is zero, and the error
-bits of the remaining pixels are cleared as their words are dropped. ``scan_busy_o`` is high
-from the start until the half is cleared and the last word has left the output register.
+A pulse on ``scan_cmd_i.stop`` ends delivery and clip reports. The word waiting at the output
+is dropped and no later word is handed out, but the banks keep reading and clearing until the
+whole half is zero. From then on the delivery side drops the rest of the oldest group in one
+cycle as soon as all eight of its words are in the buffer, so the half is cleared at close to
+port speed. Each bank needs a read and a zero write per group, and waiting for a free buffer
+slot adds about half a cycle to that. On an idle port a scan stopped at its first word is done
+in 2,564 cycles in the default build (``make test-accum``), against 8,198 for a full scan.
+
+The error bits of the remaining pixels are cleared as their last groups are dropped. No clip
+report is sent for the pixel in progress at the stop or for any later pixel, so the clip
+counts of those pixels never reach ``LOSS`` (see :doc:`interface`, Events). ``scan_busy_o`` is
+high from the start until the half is cleared and the last word has left the output register.
 
 The scan must only be started on a half that is drained and receives no increments. The bank
 asserts this.

@@ -175,6 +175,11 @@ read out with its counters as read, but its clip count is not added to ``LOSS``.
 and the clips of words read clean, and an uncorrectable word adds nothing to it. Such a
 pixel's record is flagged with cause ECC, and the invariant above does not hold for it.
 
+A readout cut short by a deadline or an abort is the other exception. Its half is still read
+and cleared, but no clip report is sent from the pixel in progress at the stop on, so the clip
+counts of those pixels in that half are not added to ``LOSS`` and the invariant does not hold
+for them either.
+
 Shot markers
 ------------
 

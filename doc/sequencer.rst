@@ -103,9 +103,20 @@ A half is free when it has no job and no scan or clear is running on it. ``phase
 is high only in the coarse and fine phases and only while the phase's half is free. Events
 that arrive while it is low are rejected and counted as outside a phase.
 
-There is one scan engine. Scans run one at a time, and when both halves wait for it, the
-older job goes first. The clear engine is separate and can run on one half while the other
-is scanned, never on a half that is being scanned.
+There is one scan engine, and scans run one at a time. A job takes it once its half is
+drained and its consumer is free, and only when both jobs are ready in the same cycle does
+the older one go first. A job whose consumer is still busy does not hold the engine. For
+example, at a gap start the fine job of the previous frame may still wait for a late run of
+the fine estimator, and the peak job of the new gap then takes the engine as soon as half 0
+is drained. The clear engine is separate and can run on one half while the other is
+scanned, never on a half that is being scanned.
+
+A fine job can still take the engine first at a gap start, when the estimator becomes free
+before half 0 is drained. Its deadline is then already due (see `Processing deadline`_) and
+its scan is stopped at once. A fine scan that is still running at the gap start is stopped
+there as well. In both cases the stopped scan clears the rest of half 1 at port speed
+(:doc:`accumulator`, Scan) before the peak scan starts, so the turnaround stays below its
+limit of 16,384 cycles.
 
 Deadlines
 ---------
