@@ -114,9 +114,9 @@ scanned, never on a half that is being scanned.
 A fine job can still take the engine first at a gap start, when the estimator becomes free
 before half 0 is drained. Its deadline is then already due (see `Processing deadline`_) and
 its scan is stopped at once. A fine scan that is still running at the gap start is stopped
-there as well. In both cases the stopped scan clears the rest of half 1 at port speed
-(:doc:`accumulator`, Scan) before the peak scan starts, so the turnaround stays below its
-limit of 16,384 cycles.
+there as well. In both cases the stopped scan clears the rest of half 1 at close to port
+speed (:doc:`accumulator`, Scan) before the peak scan starts, so the turnaround stays below
+its limit of 16,384 cycles.
 
 Deadlines
 ---------
