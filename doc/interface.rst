@@ -672,8 +672,9 @@ are described in :doc:`registers`.
      - ``MAINT_CTRL``
      - RW, idle with GO and WRITE
      - [0] GO (write 1 to start, reads 0), [1] WRITE, [2] RAW (0)
-     - next cycle. GO starts a request. A write with GO and WRITE set is idle-only, because
-       every histogram row is live while frames run
+     - next cycle. GO starts a request. A write with GO and WRITE set is idle-only and is
+       refused while ``CTRL.ENABLE`` is set, because every histogram row is live while frames
+       run
    * - 0x1C4
      - ``MAINT_ADDR``
      - RW

@@ -118,7 +118,8 @@ holds:
   while ``STATUS.IDLE`` is low (sampled in the first cycle of the access phase);
 * a written value is out of range (see `Range checks`_);
 * a write sets ``CTRL.ENABLE`` while the self-test runs;
-* a write sets ``SELFTEST_CTRL.GO`` while ``CTRL.ENABLE`` is set.
+* a write sets ``SELFTEST_CTRL.GO``, or writes ``MAINT_CTRL`` with GO and WRITE set, while
+  ``CTRL.ENABLE`` is set.
 
 ``STATUS.IDLE`` is low while a frame or its estimation runs, and also while the self-test
 runs. So no idle-only register can be written during the self-test. In a 128-pixel build
@@ -319,12 +320,12 @@ other idle-only registers, and then starts nothing and changes no register. Read
 (GO without WRITE) and writes of the other ``MAINT`` registers are taken while frames run,
 and a read is answered within the bound below.
 
-A word written on an idle block stays in the SRAM and is part of the next frame's histogram,
-so its counters and clip count add to that frame's. Note that ``STATUS.IDLE`` can be high
-between two frames while ``CTRL.ENABLE`` is set. A frame that starts before the write has
-reached the SRAM loses the events it counted in that word before, because the write replaces
-the word. To avoid this, the host writes words while ``CTRL.ENABLE`` is low and waits for
-DONE before it sets ENABLE.
+``STATUS.IDLE`` can be high between two frames while ``CTRL.ENABLE`` is set, and a frame
+that started before the write reached the SRAM would lose the events it had counted in that
+word. So a write request is also refused with ``PSLVERR`` while ``CTRL.ENABLE`` is set, as a
+self-test GO is. A word written on an idle, disabled block stays in the SRAM and is part of
+the next frame's histogram, so its counters and clip count add to that frame's. The host
+waits for DONE before it sets ENABLE.
 
 For example, to store a word with a wrong check byte on an idle block and read it back
 through the decoder:

@@ -305,7 +305,7 @@ module bmb_regs
     value_ok = 1'b1;
     unique case (target)
       WrConfig: value_ok = config_value_ok;
-      WrMaint: value_ok = maint_value_ok;
+      WrMaint: value_ok = maint_value_ok && !(maint_idle_only && config_ctrl.enable);
       WrSelftest: value_ok = !(pwdata_i[0] && config_ctrl.enable);
       default: ;
     endcase

@@ -1585,6 +1585,8 @@ module tb_accum
     end
   endtask
 
+  `include "accum_stop_clip.svh"
+
   task automatic test_trusted_clip();
     int first_error = errors;
     int scan_cycles;
@@ -2154,6 +2156,7 @@ module tb_accum
       test_maint_idle();
       test_maint_clear();
       test_maint_scan();
+      test_stop_clip();
     end
     finish_run();
   end
