@@ -68,6 +68,15 @@ module bmb_result
   localparam int unsigned TsLsb = $bits(rec_status_t) + 2 * $bits(return_t);
   localparam int unsigned RecordBytesLog2 = 4;
 
+  // Copies of the sweep time, each for up to a dozen age compares
+  localparam int unsigned TsInput = 0;
+  localparam int unsigned TsUpdate = 1;
+  localparam int unsigned TsTable = 2;
+  localparam int unsigned TsCommit = 3;
+  localparam int unsigned TsRecord = 4;
+  localparam int unsigned RecordTsCopies = RecordQueueDepth / 8;
+  localparam int unsigned TsCopies = TsRecord + RecordTsCopies;
+
   localparam logic [2:0] AxiSizeRecord = 3'(RecordBytesLog2);
   localparam logic [1:0] AxiBurstIncr = 2'b01;
   localparam logic [3:0] AxiCacheModifiable = 4'b0010;
@@ -122,7 +131,7 @@ module bmb_result
   logic                               sweep_busy;
   logic                               sweep_read;
   logic         [      PixelBits-1:0] sweep_pixel;
-  logic         [         TsBits-1:0] sweep_ts;
+  logic [TsCopies-1:0][TsBits-1:0]   sweep_ts;
   logic                               sweep_mark;
   logic         [               31:0] sweeps;
   logic                               table_mark;
@@ -170,15 +179,16 @@ module bmb_result
 
   // The age against the sweep time is registered a cycle ahead of the mark pulse
   assign in_next_stamp = res_fire ? res_i.body.timestamp : in_record_q.body.timestamp;
-  assign in_sweep_age = sweep_ts - in_next_stamp;
+  assign in_sweep_age = sweep_ts[TsInput] - in_next_stamp;
   assign in_marked = sweep_mark && in_valid_q && !in_stale_q && in_old_q;
   assign in_stale = in_stale_q || in_marked;
 
   // Record queue
   bmb_result_queue #(
-      .T    (ring_record_t),
-      .Depth(RecordQueueDepth),
-      .TsLsb(TsLsb)
+      .T       (ring_record_t),
+      .Depth   (RecordQueueDepth),
+      .TsLsb   (TsLsb),
+      .TsCopies(RecordTsCopies)
   ) u_record_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -191,7 +201,7 @@ module bmb_result
       .out_data_o (rec_out),
       .out_stale_o(rec_out_stale),
       .mark_i     (sweep_mark),
-      .mark_ts_i  (sweep_ts),
+      .mark_ts_i  (sweep_ts[TsRecord+:RecordTsCopies]),
       .marked_o   (rec_marked),
       .count_o    (rec_count)
   );
@@ -222,7 +232,7 @@ module bmb_result
       .out_data_o (upd_out),
       .out_stale_o(upd_out_stale),
       .mark_i     (sweep_mark),
-      .mark_ts_i  (sweep_ts),
+      .mark_ts_i  (sweep_ts[TsUpdate]),
       .marked_o   (),
       .count_o    (upd_count)
   );
@@ -230,7 +240,8 @@ module bmb_result
 
   // Wrap sweep
   bmb_result_sweep #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .TsCopies(TsCopies)
   ) u_sweep (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -261,7 +272,7 @@ module bmb_result
       .sweep_busy_i    (sweep_busy),
       .sweep_read_i    (sweep_read),
       .sweep_pixel_i   (sweep_pixel),
-      .sweep_ts_i      (sweep_ts),
+      .sweep_ts_i      (sweep_ts[TsTable]),
       .sweep_mark_o    (table_mark),
       .lg_req_valid_i  (lg_req_valid_i),
       .lg_req_i        (lg_req_i),
@@ -288,7 +299,7 @@ module bmb_result
       .ctrl_i             (ctrl_i),
       .timestamp_i        (timestamp_i),
       .mark_i             (sweep_mark),
-      .mark_ts_i          (sweep_ts),
+      .mark_ts_i          (sweep_ts[TsCommit]),
       .marked_o           (cand_marked),
       .rec_valid_i        (rec_out_valid),
       .rec_i              (rec_out),

@@ -11,6 +11,7 @@ module bmb_result_queue
     parameter type T = logic,
     parameter int unsigned Depth = 4,
     parameter int unsigned TsLsb = 0,
+    parameter int unsigned TsCopies = 1,
     localparam int unsigned CountBits = $clog2(Depth + 1)
 ) (
     input  logic                 clk_i,
@@ -24,15 +25,17 @@ module bmb_result_queue
     output T                     out_data_o,
     output logic                 out_stale_o,
     input  logic                 mark_i,
-    input  logic [   TsBits-1:0] mark_ts_i,
+    input  logic [TsCopies-1:0][TsBits-1:0] mark_ts_i,
     output logic [CountBits-1:0] marked_o,
     output logic [CountBits-1:0] count_o
 );
 
   localparam int unsigned PtrBits = (Depth > 1) ? $clog2(Depth) : 1;
 
-  if (Depth < 1 || TsLsb + TsBits > $bits(T)) begin : g_bad_params
-    $error("bmb_result_queue: Depth %0d or TsLsb %0d out of range", Depth, TsLsb);
+  if (Depth < 1 || TsLsb + TsBits > $bits(T) || TsCopies < 1 || TsCopies > Depth)
+  begin : g_bad_params
+    $error("bmb_result_queue: Depth %0d, TsLsb %0d or TsCopies %0d out of range", Depth, TsLsb,
+           TsCopies);
   end
 
   T                     entries    [Depth];
@@ -70,14 +73,16 @@ module bmb_result_queue
   assign pop         = out_valid_o && out_ready_i;
   assign out_stale_o = stale_q[rd_ptr] || (mark_i && old_q[rd_ptr]);
 
-  // Sweep marks
+  // Sweep marks. Slot i compares against copy i * TsCopies / Depth of the sweep time.
   for (genvar i = 0; i < Depth; i++) begin : g_mark
+    localparam int unsigned Copy = i * TsCopies / Depth;
+
     logic old_in;
     logic old_kept;
 
     // Both compares come from flops, and the late push decision only picks one
-    assign old_in   = ts_aged(mark_ts_i, in_data_i[TsLsb+:TsBits]);
-    assign old_kept = ts_aged(mark_ts_i, entries[i][TsLsb+:TsBits]);
+    assign old_in   = ts_aged(mark_ts_i[Copy], in_data_i[TsLsb+:TsBits]);
+    assign old_kept = ts_aged(mark_ts_i[Copy], entries[i][TsLsb+:TsBits]);
     assign newly[i] = mark_i && occupied_q[i] && !stale_q[i] && old_q[i];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -6,7 +6,8 @@ module bmb_result_sweep
   import bmb_pkg::*;
 #(
     parameter bmb_cfg_t Cfg = CfgDefault,
-    parameter int unsigned TailCycles = 3
+    parameter int unsigned TailCycles = 3,
+    parameter int unsigned TsCopies = 1
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -15,7 +16,7 @@ module bmb_result_sweep
     output logic                 busy_o,
     output logic                 read_o,
     output logic [PixelBits-1:0] pixel_o,
-    output logic [   TsBits-1:0] ts_o,
+    output logic [TsCopies-1:0][TsBits-1:0] ts_o,
     output logic                 mark_o,
     output logic [         31:0] sweeps_o
 );
@@ -26,7 +27,6 @@ module bmb_result_sweep
 
   logic                busy_q;
   logic [StepBits-1:0] step_q;
-  logic [  TsBits-1:0] ts_q;
   logic                prepare_q;
   logic                mark_q;
   logic [        31:0] sweeps_q;
@@ -35,7 +35,6 @@ module bmb_result_sweep
     if (!rst_ni) begin
       busy_q    <= 1'b0;
       step_q    <= '0;
-      ts_q      <= '0;
       prepare_q <= 1'b0;
       mark_q    <= 1'b0;
       sweeps_q  <= '0;
@@ -46,7 +45,6 @@ module bmb_result_sweep
       if (start_i && !busy_q) begin
         busy_q    <= 1'b1;
         step_q    <= '0;
-        ts_q      <= timestamp_i;
         prepare_q <= 1'b1;
         sweeps_q  <= sweeps_q + 1'b1;
       end else if (busy_q) begin
@@ -58,10 +56,26 @@ module bmb_result_sweep
     end
   end
 
+  // Sweep time, one copy per group of holders. Every copy feeds up to a dozen age compares,
+  // and the keep on each process stops Yosys from merging the copies back into one net.
+  for (genvar c = 0; c < TsCopies; c++) begin : g_ts
+    logic [TsBits-1:0] ts_q;
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ts_q <= '0;
+      end else if (start_i && !busy_q) begin
+        ts_q <= timestamp_i;
+      end
+    end
+
+    assign ts_o[c] = ts_q;
+  end
+
   assign busy_o   = busy_q;
   assign read_o   = busy_q && (step_q <= StepBits'(LastPixel));
   assign pixel_o  = PixelBits'(step_q);
-  assign ts_o     = ts_q;
   assign mark_o   = mark_q;
   assign sweeps_o = sweeps_q;
 
@@ -72,6 +86,8 @@ module bmb_result_sweep
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> !start_i);
   a_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> 32'(step_q) <= LastStep);
+  a_ts_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ts_o == {TsCopies{ts_o[0]}});
   a_mark_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mark_q |-> busy_q && step_q == 1);
 `endif
