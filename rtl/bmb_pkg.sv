@@ -378,14 +378,39 @@ package bmb_pkg;
   // Record check code: CRC-8 with polynomial 0x2F, initial value 0xFF, final XOR 0xFF,
   // over the 120 body bits from bit 119 down to bit 0
   localparam logic [7:0] CrcPoly = 8'h2F;
+  localparam int unsigned RecordCheckInputs = $bits(rec_body_t) + 1;
+
+  // The CRC is affine in the body, so every check bit is the parity of the body under a mask.
+  // Mask bit i is the register after body bit i alone has gone through, and the top bit,
+  // taken against a constant 1, carries the initial value and the final XOR.
+  function automatic logic [7:0][RecordCheckInputs-1:0] record_check_masks();
+    logic [7:0][RecordCheckInputs-1:0] masks;
+    logic [7:0] column = CrcPoly;
+    logic [7:0] start = 8'hFF;
+
+    for (int i = 0; i < $bits(rec_body_t); i++) begin
+      for (int j = 0; j < 8; j++) begin
+        masks[j][i] = column[j];
+      end
+      column = {column[6:0], 1'b0} ^ (column[7] ? CrcPoly : 8'h00);
+      start  = {start[6:0], 1'b0} ^ (start[7] ? CrcPoly : 8'h00);
+    end
+
+    start = start ^ 8'hFF;
+    for (int j = 0; j < 8; j++) begin
+      masks[j][RecordCheckInputs-1] = start[j];
+    end
+    return masks;
+  endfunction
+
+  localparam logic [7:0][RecordCheckInputs-1:0] RecordCheckMasks = record_check_masks();
 
   function automatic logic [7:0] record_check(rec_body_t body);
-    logic [7:0] crc = 8'hFF;
-    logic [$bits(rec_body_t)-1:0] bits = body;
-    for (int i = $bits(rec_body_t) - 1; i >= 0; i--) begin
-      crc = {crc[6:0], 1'b0} ^ ((crc[7] ^ bits[i]) ? CrcPoly : 8'h00);
+    logic [7:0] check;
+    for (int j = 0; j < 8; j++) begin
+      check[j] = ^({1'b1, body} & RecordCheckMasks[j]);
     end
-    return crc ^ 8'hFF;
+    return check;
   endfunction
 
   // ECC events of the accumulator
