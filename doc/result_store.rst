@@ -157,10 +157,13 @@ holds at least 16 records, so a burst never crosses a 4 KB boundary or the end o
 Records committed after a burst closed early start a new burst in the rest of the same group.
 
 The other AW fields are fixed: ID 0, BURST INCR, CACHE 4'b0010, PROT 0, LOCK 0, QOS 0, and
-WSTRB is all ones. Up to four bursts are outstanding, counted from AW issue to B. Each burst's
-W beats follow its AW handshake, and bursts are written in AW order. ``AWVALID`` and
-``WVALID`` are never withdrawn before their handshake. ``BREADY`` is high whenever the block
-is out of reset.
+WSTRB is all ones. Up to four bursts are outstanding, counted from AW issue to B. Bursts are
+written in AW order. A burst's first W beat is offered in the cycle after its AW is offered,
+or once the previous burst's last beat has been taken if that is later, and the W beats
+never wait for the AW handshake. AXI4 allows a slave to hold ``AWREADY`` low until it sees
+``WVALID``, and such a slave would otherwise never take the AW. ``AWVALID`` and ``WVALID``
+are never withdrawn before their handshake. ``BREADY`` is high whenever the block is out of
+reset.
 
 The writer commits at most one record per cycle and pauses for at least a cycle between
 bursts, so a long stream of records arriving at one per cycle fills the queue, and the
@@ -223,10 +226,11 @@ Response watchdog
 -----------------
 
 When ``WATCHDOG`` is not 0, every burst must get its response within ``WATCHDOG`` cycles of
-the cycle in which its last W beat was accepted. Take that cycle as t. A response accepted in
-cycle t + ``WATCHDOG`` is still on time. If it has not come by then, the ring halts with
-cause 1 (timeout): from cycle t + ``WATCHDOG`` + 1 ``STATUS.RING_HALTED`` is set,
-``RING_ERR_ADDR`` holds the burst's AWADDR, ``RING_ERR_CAUSE`` reads 1 and RING_ERROR fires.
+the later of its AW handshake and the acceptance of its last W beat. Take that cycle as t. A
+response accepted in cycle t + ``WATCHDOG`` is still on time. If it has not come by then, the
+ring halts with cause 1 (timeout): from cycle t + ``WATCHDOG`` + 1 ``STATUS.RING_HALTED`` is
+set, ``RING_ERR_ADDR`` holds the burst's AWADDR, ``RING_ERR_CAUSE`` reads 1 and RING_ERROR
+fires.
 
 The wait is counted from t whatever ``WATCHDOG`` holds, and the limit is compared in every
 cycle, so a new ``WATCHDOG`` value applies at once to the bursts already waiting. For example,
@@ -239,17 +243,12 @@ the response pointer only selects a finished compare. Taken as the difference of
 stamps behind the pointer's multiplexer, the compare left the result store with 12.8 ps of
 slack in ``make synth``.
 
-At the timeout the writer forgets every burst whose AW has been offered and whose response
-has not come. Forgotten bursts no longer count against the four outstanding and the re-arm
-does not wait for their responses. Their W beats are still sent, because AXI does not allow
-an accepted AW to go without its data. The writer counts how many responses it still owes to
-forgotten bursts. Because responses come in order, the next responses up to that count are
-taken as theirs: they are accepted and ignored, so they move neither ``RING_WPTR`` nor
-``RING_SENT`` and an error among them halts nothing. If a forgotten burst never answers, a
-later burst's response is taken for it instead, and that later burst then times out in turn.
-
-A timeout while the ring is already halted or is being re-armed forgets the bursts in the
-same way but does not log, halt again or fire the event.
+A timed-out burst keeps its place. The writer still expects its response, and because
+responses come in order, every later response is matched with its own burst. The halted ring
+takes the late response and every one after it without moving ``RING_WPTR`` (see
+`Responses and errors`_). A burst whose response never comes holds the writer's response
+pointer for good, so the next enable waits for it until reset (see
+`Disabling and enabling`_).
 
 Disabling and enabling
 ----------------------
@@ -260,11 +259,31 @@ last records of the stopped ring.
 
 When ``RING_CTRL.ENABLE`` goes from 0 to 1, ``RING_WPTR`` reads 0 and ``RING_HALTED``,
 ``RING_ERR_ADDR`` and ``RING_ERR_CAUSE`` are cleared in that same cycle, and the register unit
-sets ``RING_RPTR`` to 0. The writer then waits until every closed burst of the previous ring
-has been answered or forgotten and has sent all its W beats. Responses during this wait move
-neither ``RING_WPTR`` nor the halt. Then ``RING_BASE`` and ``RING_SIZE`` are taken, the
-allocation pointer starts at 0 and committing begins. With a slow interconnect the queue can
-fill during this wait, and the estimator then waits as well.
+sets ``RING_RPTR`` to 0. The writer then waits until every burst it has issued has had its
+response, timed-out bursts included, and has sent all its W beats. Then ``RING_BASE`` and
+``RING_SIZE`` are taken, the allocation pointer starts at 0 and committing begins. Records
+that reach the commit point during the wait stay there, and with a slow interconnect the
+queue fills and the estimator waits as well. A response of an earlier ring can therefore
+never be taken for a burst of the new ring.
+
+Responses during the wait move nothing. An OKAY adds to neither ``RING_WPTR`` nor
+``RING_SENT``, and a SLVERR, a DECERR or a timeout of an earlier ring's burst neither halts
+the ring nor writes the error log nor fires RING_ERROR. This holds whatever ``ENABLE`` does
+during the wait. The host may clear it again before the wait is over, and the records that
+then reach the commit point are dropped into ``RING_DROP_FULL`` as for any disabled ring,
+but the earlier bursts still count as the previous ring's until their responses are in. A
+later enable does not restart the wait.
+
+For example, let three bursts of ring A wait for a slow interconnect. The host clears
+``ENABLE``, sets it for ring B and clears it again 10 cycles later. The three OKAY responses
+arrive while ``ENABLE`` is 0 and leave ``RING_WPTR`` at 0 and ``RING_SENT`` as it was. When
+the host then sets ``ENABLE`` for ring C, the writer is armed at once and C starts at slot 0.
+Had C been enabled before the responses came, it would have waited for them.
+
+A response that never comes keeps the writer waiting until reset. The records behind the
+commit point then wait until their run's processing deadline and are dropped and counted in
+``RING_DROP_FIFO`` from then on (see `Waiting for the record queue`_). The host sees
+``RING_WPTR`` stay at 0 and ``RING_SENT`` stand still while frames run.
 
 Waiting for the record queue
 ----------------------------
@@ -285,8 +304,8 @@ the estimator waits depends on what holds the commit point:
      - The commit point drops one record per cycle into ``RING_DROP_FULL``, so the queue
        drains at the rate the estimator fills it and the wait ends within a few cycles.
    * - re-arming after an enable
-     - Until every closed burst of the previous ring has been answered or forgotten. With
-       ``WATCHDOG`` set, that is at most ``WATCHDOG`` cycles after the last W beat.
+     - Until every burst of the earlier rings has had its response, which the block does
+       not bound. A response that never comes holds the ring until reset.
    * - AWREADY or WREADY held low
      - As long as the interconnect holds them. The block itself sets no limit here, because
        the response watchdog starts only after the last W beat.
@@ -485,8 +504,8 @@ Counters and events
    * - Counter or event
      - Counts or fires on
    * - ``RING_SENT``
-     - records acknowledged OKAY, including those after a halt and those of a previous ring
-       that complete after re-enabling
+     - records acknowledged OKAY, including those after a halt but not those answered while
+       the ring re-arms
    * - ``RING_DROP_FULL``
      - records dropped at the commit point because the ring was full, disabled or halted
    * - ``RING_DROP_FIFO``
@@ -516,7 +535,7 @@ Counters and events
 The counters are 32 bits, wrap, and are cleared only by reset. Once the AXI side is quiet,
 every record is accounted for: the records delivered by the estimator equal
 ``RING_SENT + RING_DROP_FULL + RING_DROP_FIFO + RING_DROP_AGE`` plus the records of bursts that
-got an error response or were forgotten after a timeout.
+got an error response, timed out, or were answered while the ring re-armed.
 
 Assertions
 ----------
@@ -528,8 +547,9 @@ queue overflow and underflow, the sweep never writing the table and never overla
 second sweep, one table grant per cycle, the 300-cycle word-0 bound, the snapshot pixel rule,
 a stale or empty entry never returning data, a held record keeping its body with only its
 stale and late flags able to rise, the record queue never refusing a record that was taken,
-only late records dropped in the input stage, and the ``Cfg.Pixels + 8`` cycle bound on the
-wait for the update queue.
+only late records dropped in the input stage, the ``Cfg.Pixels + 8`` cycle bound on the
+wait for the update queue, a zero write pointer, no halt and no arming while bursts of an
+earlier ring are open, W beats only for an offered AW, and equal copies of the sweep time.
 
 Testbench
 ---------
@@ -552,3 +572,17 @@ the estimator in the default build and 41 in the small build (``make test-result
 A burst then waits 2^25 + 100 cycles with ``WATCHDOG`` at 0, longer than a 25-bit cycle count
 holds, and must time out in the cycle after ``WATCHDOG`` is set to 1,000. The long wait costs
 about 100 s of run time per build in ``make test-result``.
+
+Cases for the re-arm and the AXI channels follow. In the first, three one-record bursts wait
+for held responses while ``ENABLE`` falls, rises, falls, rises and falls again 10 cycles
+later. When the responses come, ``RING_WPTR`` must stay 0 in every cycle and ``RING_SENT``
+must not move, and the next enable must write its first record to slot 0. In the second, a
+burst times out with ``WATCHDOG`` at 20 and its response is withheld through two enables.
+For 300 cycles after the second, no AW may go out, ``RING_WPTR`` must stay 0 and nothing may
+halt. Once the response is released, the waiting record must be written to slot 0 with
+``RING_WPTR`` at 1, ``RING_SENT`` up by 1 and nothing dropped. In the third, a SLVERR of the
+previous ring's burst arrives during the re-arm and must leave the ring running with an
+empty error log, and a SLVERR of the new ring's first burst must halt it with cause 2 and
+that burst's AWADDR. The last case sends 40 records each to a slave that raises ``AWREADY``
+only while ``WVALID`` is high, to one that holds ``WREADY`` low until an AW is offered, and
+to one that does both, and every record must reach the ring in order.

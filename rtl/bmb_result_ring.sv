@@ -98,6 +98,7 @@ module bmb_result_ring
   logic                              enable_q;
   logic                              armed_q;
   logic                              rearm_q;
+  logic                              previous_q;
   logic                              halted_q;
   logic         [   AxiAddrBits-1:0] base_q;
   ring_ptr_t                         mask_q;
@@ -147,6 +148,7 @@ module bmb_result_ring
   beat_idx_t                         awlen_q;
   ring_ptr_t                         aw_slot_q;
   logic                              aw_load;
+  logic                              aw_fire;
   logic                              wvalid_q;
   logic                              wlast_q;
   ring_record_t                      wdata_q;
@@ -157,7 +159,6 @@ module bmb_result_ring
   logic                              wlast_fire;
   logic                              bready_q;
   logic                              b_fire;
-  logic                              b_late;
   logic                              b_tracked;
   logic                              b_okay;
   logic                              b_counted;
@@ -170,9 +171,6 @@ module bmb_result_ring
   logic                              b_pending;
   logic                              timeout;
   logic                              halt;
-  logic         [      DescBits+1:0] owed_q;
-  logic         [      DescBits+1:0] owed_kept;
-  logic         [      DescBits+1:0] owed_forgot;
 
   // Pointers, counters and events
   ring_ptr_t                         wptr_q;
@@ -299,6 +297,17 @@ module bmb_result_ring
     end
   end
 
+  // Bursts of an earlier ring may still be open after an enable. That state ends only when
+  // they are answered or forgotten, whatever ENABLE does meanwhile, because a disable during
+  // the wait would otherwise let their responses move the new ring's pointer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      previous_q <= 1'b0;
+    end else begin
+      previous_q <= enable_rise || (previous_q && !writer_idle);
+    end
+  end
+
   // Commit and staging
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -338,6 +347,7 @@ module bmb_result_ring
   assign outstanding = aw_ptr_q - b_ptr_q;
   assign aw_load = (aw_ptr_q != close_ptr_q) && (outstanding < DescBits'(MaxOutstanding))
       && (!awvalid_q || m_axi_awready_i);
+  assign aw_fire = awvalid_q && m_axi_awready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -362,7 +372,7 @@ module bmb_result_ring
         aw_slot_q <= '0;
       end
 
-      if (m_axi_awvalid_o && m_axi_awready_i) begin
+      if (aw_fire) begin
         aw_done_ptr_q <= aw_done_ptr_q + 1'b1;
       end
     end
@@ -375,8 +385,9 @@ module bmb_result_ring
     end
   end
 
-  // W channel, bursts in AW order
-  assign w_load = (w_ptr_q != aw_done_ptr_q) && (!wvalid_q || m_axi_wready_i);
+  // W channel, bursts in AW order. A burst's beats follow as soon as its AW is offered, without
+  // waiting for the AW handshake, because an AXI4 slave may hold AWREADY until it sees WVALID.
+  assign w_load = (w_ptr_q != aw_ptr_q) && (!wvalid_q || m_axi_wready_i);
   assign w_burst_end = w_beat_q == desc_q[w_ptr_q];
   assign wlast_fire = wvalid_q && m_axi_wready_i && wlast_q;
 
@@ -413,15 +424,16 @@ module bmb_result_ring
     end
   end
 
-  // Response watchdog. Every response slot counts the cycles since its burst's last W beat and
-  // stops at the largest WATCHDOG value, so a wait never wraps. Each count is compared with
+  // Response watchdog. Every response slot counts the cycles since the later of its burst's AW
+  // handshake and last W beat and stops at the largest WATCHDOG value, so a wait never wraps. Each count is compared with
   // WATCHDOG on its own and the response pointer only picks a finished compare, which keeps the
   // pointer's fanout and the compare out of series.
   for (genvar i = 0; i < MaxOutstanding; i++) begin : g_wait
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         wait_q[i] <= '0;
-      end else if (wlast_fire && (wl_done_ptr_q[OutBits-1:0] == OutBits'(i))) begin
+      end else if ((wlast_fire && (wl_done_ptr_q[OutBits-1:0] == OutBits'(i)))
+          || (aw_fire && (aw_done_ptr_q[OutBits-1:0] == OutBits'(i)))) begin
         wait_q[i] <= WaitBits'(1);
       end else if (wait_q[i] != '1) begin
         wait_q[i] <= wait_q[i] + 1'b1;
@@ -431,46 +443,34 @@ module bmb_result_ring
     assign overdue[i] = wait_q[i] >= ctrl_i.watchdog_cycles;
   end
 
-  // After a timeout b_ptr skips the bursts that have an AW out, and their late responses are
-  // counted off in owed_q. The W side of a skipped burst may still be behind b_ptr, so w_ahead
-  // is read as a signed distance.
+  // A timed-out burst keeps its place, so every response is matched with its own burst and
+  // the re-arm waits for all of them
   assign w_ahead = wl_done_ptr_q - b_ptr_q;
-  assign b_pending = (w_ahead != '0) && !w_ahead[DescBits-1];
+  assign b_pending = (w_ahead != '0) && !w_ahead[DescBits-1] && (aw_done_ptr_q != b_ptr_q);
   assign watchdog_on = ctrl_i.watchdog_cycles != '0;
   assign timeout = b_pending && watchdog_on && !b_tracked && overdue[b_ptr_q[OutBits-1:0]];
 
-  // B channel. Responses of the previous ring that arrive during a re-arm, and every response
-  // after a halt, leave the write pointer alone. A late response of a skipped burst is taken
-  // and ignored.
+  // B channel. Responses of an earlier ring that arrive after an enable move nothing, and
+  // responses after a halt count only in RING_SENT.
   assign b_fire = m_axi_bvalid_i && bready_q;
-  assign b_late = b_fire && (owed_q != '0);
-  assign b_tracked = b_fire && (owed_q == '0);
+  assign b_tracked = b_fire;
   assign b_okay = m_axi_bresp_i == AxiRespOkay;
-  assign b_counted = !halted_q && !rearm_q && !enable_rise;
+  assign b_counted = !halted_q && !previous_q && !enable_rise;
   assign b_len = {1'b0, desc_q[b_ptr_q]} + 1'b1;
   assign halt = ((b_tracked && !b_okay) || timeout) && b_counted;
-
-  // Both owed counts are ready before the timeout picks one
-  assign owed_kept = owed_q - (DescBits + 2)'(b_late);
-  assign owed_forgot = owed_kept + (DescBits + 2)'(outstanding);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bready_q <= 1'b0;
       b_ptr_q  <= '0;
-      owed_q   <= '0;
       wptr_q   <= '0;
       sent_q   <= '0;
     end else begin
       bready_q <= 1'b1;
-      owed_q   <= timeout ? owed_forgot : owed_kept;
 
-      // A late response can meet the timeout of the next burst
-      if (timeout) begin
-        b_ptr_q <= aw_ptr_q;
-      end else if (b_tracked) begin
+      if (b_tracked) begin
         b_ptr_q <= b_ptr_q + 1'b1;
-        if (b_okay) begin
+        if (b_okay && !previous_q && !enable_rise) begin
           sent_q <= sent_q + 32'(b_len);
         end
       end
@@ -651,6 +651,11 @@ module bmb_result_ring
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(stage_count_q) <= StageDepth);
   a_open_len :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(open_len_q) <= StageDepth);
+  a_previous_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      previous_q |-> wptr_q == '0 && !armed_q);
+  a_rearm_previous :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rearm_q |-> previous_q);
   a_ring_size :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       armed_q |-> ctrl_i.ring_log2size inside {[4 : 20]});
@@ -760,19 +765,24 @@ module bmb_result_ring
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axi_awvalid_o |-> 32'(m_axi_awlen_o) < StageDepth);
 
-  // W beats follow their AW, AWLEN + 1 of them, WLAST on the last one only
+  // W beats only for an offered AW, AWLEN + 1 of them, WLAST on the last one only. The burst
+  // on W may still be waiting for its AW handshake.
+  logic [7:0] track_w_len;
+
+  assign track_w_len = (track_wlast_q == track_aw_q) ? m_axi_awlen_o : track_len_q[track_wlast_q];
+
   a_w_after_aw :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      m_axi_wvalid_o |-> track_aw_q != track_wlast_q);
+      m_axi_wvalid_o |-> (track_aw_q != track_wlast_q) || m_axi_awvalid_o);
   a_w_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      track_w_fire |-> m_axi_wlast_o == (track_beat_q == track_len_q[track_wlast_q]));
+      track_w_fire |-> m_axi_wlast_o == (track_beat_q == track_w_len));
 
-  // At most four bursts between AW and B, not counting those forgotten after a timeout
+  // At most four bursts between AW and B
   a_outstanding_bus :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(desc_idx_t'(track_aw_q - track_b_q)) + 32'(m_axi_awvalid_o)
-          <= MaxOutstanding + 32'(owed_q));
+          <= MaxOutstanding);
 
   // The write pointer moves only over a burst of the armed ring answered OKAY, by its length
   // and from its first slot, and never again once a response left it in place

@@ -51,6 +51,7 @@ module bmb_formal_ring
   logic                             wvalid;
   logic                             bready;
   ring_ptr_t                        wptr;
+  logic           [           31:0] sent;
 
   assign rec.body.pixel     = rec_pixel_i;
   assign rec.body.timestamp = rec_timestamp_i;
@@ -83,7 +84,7 @@ module bmb_formal_ring
       .m_axi_bvalid_i     (m_axi_bvalid_i),
       .m_axi_bready_o     (bready),
       .wptr_o             (wptr),
-      .sent_o             (),
+      .sent_o             (sent),
       .dropped_full_o     (),
       .dropped_age_o      (),
       .halted_o           (),
@@ -130,14 +131,17 @@ module bmb_formal_ring
   index_t                 pending;
   index_t                 w_open;
   index_t                 w_done;
+  logic      [       7:0] w_len;
   logic      [       7:0] beat_q;
   logic [DepthBits-1:0] aw_head;
   logic [DepthBits-1:0] w_head;
   logic [DepthBits-1:0] b_head;
 
   assign pending = aw_count_q - b_count_q;
-  assign w_open  = aw_count_q - wlast_count_q;
+  // W may run ahead of the AW handshake by the burst whose AW is on offer
+  assign w_open  = aw_count_q + index_t'(awvalid) - wlast_count_q;
   assign w_done  = wlast_count_q - b_count_q;
+  assign w_len   = (wlast_count_q == aw_count_q) ? awlen : len_q[w_head];
   assign aw_head = aw_count_q[DepthBits-1:0];
   assign w_head  = wlast_count_q[DepthBits-1:0];
   assign b_head  = b_count_q[DepthBits-1:0];
@@ -214,7 +218,9 @@ module bmb_formal_ring
   ring_ptr_t  b_slot_q;
   logic [7:0] b_len_q;
   logic       frozen_q;
-  logic       watchdog_seen_q;
+  logic       risen_q;
+  logic       b_earlier_q;
+  logic [31:0] sent_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -225,7 +231,9 @@ module bmb_formal_ring
       b_slot_q        <= '0;
       b_len_q         <= '0;
       frozen_q        <= 1'b0;
-      watchdog_seen_q <= 1'b0;
+      risen_q         <= 1'b0;
+      b_earlier_q     <= 1'b0;
+      sent_last_q     <= '0;
     end else begin
       past_q          <= 1'b1;
       wptr_last_q     <= wptr;
@@ -234,7 +242,9 @@ module bmb_formal_ring
       b_slot_q        <= slot_q[b_head];
       b_len_q         <= len_q[b_head];
       frozen_q        <= !rise && (frozen_q || (b_current_q && (wptr == wptr_last_q)));
-      watchdog_seen_q <= watchdog_seen_q || (ctrl_i.watchdog_cycles != '0);
+      risen_q         <= risen_q || rise;
+      sent_last_q     <= sent;
+      b_earlier_q     <= b_fire && (risen_q || rise) && !in_ring_q && !current_q[b_head];
     end
   end
 
@@ -272,12 +282,6 @@ module bmb_formal_ring
       assume (ctrl_i.ring_rptr == '0);
     end
 
-    // Beyond the contract: ENABLE stays set while the writer waits to re-arm. Cleared in that
-    // wait, it lets a late OKAY of the previous ring move the new ring's pointer from 0.
-    if (u_ring.rearm_q) begin
-      assume (ctrl_i.ring_enable);
-    end
-
     // Slave: reset with the block, one ID, in order, a response only after AW and every W beat
     if (!rst_ni) begin
       assume (!m_axi_bvalid_i);
@@ -285,7 +289,7 @@ module bmb_formal_ring
     if (m_axi_bvalid_i) begin
       assume (m_axi_bid_i == '0);
       assume (m_axi_bresp_i != RespExOkay);
-      assume (w_done != '0 && 32'(w_done) <= Depth);
+      assume (w_done != '0 && 32'(w_done) <= Depth && pending != '0);
     end
     if (b_wait_q) begin
       assume (m_axi_bvalid_i && m_axi_bresp_i == b_resp_q && m_axi_bid_i == b_id_q);
@@ -316,23 +320,31 @@ module bmb_formal_ring
         assert (!awvalid);
       end
 
-      // W beats follow their AW, AWLEN + 1 of them, WLAST on the last one only
+      // W beats only while an offered AW still has beats, AWLEN + 1 of them, WLAST on the last
+      // one only
       if (wvalid) begin
         assert (w_open != '0);
       end
       if (w_fire) begin
-        assert (wlast == (beat_q == len_q[w_head]));
+        assert (wlast == (beat_q == w_len));
       end
 
-      // At most four bursts outstanding, not counting those forgotten after a timeout
-      assert (32'(pending) + 32'(awvalid) <= MaxOutstanding + 32'(u_ring.owed_q));
-      if (!watchdog_seen_q) begin
-        assert (32'(pending) + 32'(awvalid) <= MaxOutstanding);
-      end
+      // At most four bursts outstanding
+      assert (32'(pending) + 32'(awvalid) <= MaxOutstanding);
 
       // The write pointer moves only over a burst answered OKAY, from that burst's first slot
       if (rise) begin
         assert (wptr == '0);
+      end
+      // A response of a burst from before the last enable moves neither the pointer nor the
+      // sent count and halts nothing, also when ENABLE falls and rises again before the ring
+      // is armed
+      if (b_earlier_q) begin
+        assert (wptr == wptr_last_q || rise);
+        assert (sent == sent_last_q);
+      end
+      if (u_ring.previous_q) begin
+        assert (!u_ring.halted_q);
       end
       if (past_q && !rise && (wptr != wptr_last_q)) begin
         assert (b_current_q && b_okay_q && !frozen_q);
@@ -348,8 +360,10 @@ module bmb_formal_ring
       cover (past_q && !rise && (wptr != wptr_last_q));
       cover (aw_fire && (awlen == 8'd15));
       cover (32'(pending) + 32'(awvalid) == MaxOutstanding);
-      cover (b_fire && (u_ring.owed_q != '0));
+      cover (u_ring.timeout && u_ring.b_counted);
+      cover (w_fire && (wlast_count_q == aw_count_q));
       cover (frozen_q);
+      cover (b_earlier_q && b_okay_q && !ctrl_i.ring_enable && risen_q);
     end
   end
 
@@ -359,17 +373,16 @@ module bmb_formal_ring
     if (rst_ni) begin
       assert (u_ring.aw_done_ptr_q == aw_count_q);
       assert (u_ring.wl_done_ptr_q == wlast_count_q);
-      assert (index_t'(u_ring.b_ptr_q - index_t'(u_ring.owed_q)) == b_count_q);
+      assert (u_ring.b_ptr_q == b_count_q);
       assert (index_t'(u_ring.aw_ptr_q - u_ring.aw_done_ptr_q) == index_t'(awvalid));
       assert (index_t'(u_ring.close_ptr_q - u_ring.aw_ptr_q) <= index_t'(1));
       assert (index_t'(u_ring.w_ptr_q - u_ring.wl_done_ptr_q) == index_t'(wvalid && wlast));
       assert (32'(pending) <= Depth);
-      assert (w_open <= pending);
-      assert (32'(u_ring.owed_q) <= 32'(pending) + 32'(awvalid));
-      assert (32'(index_t'(u_ring.close_ptr_q - u_ring.b_ptr_q)) <= MaxOutstanding);
-      if (!watchdog_seen_q) begin
-        assert (u_ring.owed_q == '0);
+      assert (w_open <= pending + index_t'(awvalid));
+      if (wlast_count_q == aw_count_q + 1'b1) begin
+        assert (awvalid);
       end
+      assert (32'(index_t'(u_ring.close_ptr_q - u_ring.b_ptr_q)) <= MaxOutstanding);
       if (u_ring.open_len_q != '0) begin
         assert (u_ring.close_ptr_q == u_ring.aw_ptr_q);
         assert (32'(index_t'(u_ring.close_ptr_q - u_ring.b_ptr_q)) < MaxOutstanding);
@@ -400,33 +413,38 @@ module bmb_formal_ring
       end else begin
         assert (!in_ring_q && !u_ring.armed_q && !awvalid && !wvalid);
         assert (u_ring.open_len_q == '0 && u_ring.close_ptr_q == u_ring.aw_ptr_q);
-        assert (pending == '0 && u_ring.owed_q == '0);
+        assert (pending == '0);
         assert (next_q == '0 && mask_q == '0 && base_q == '0);
       end
 
       if (w_open == '0) begin
         assert (!wvalid && u_ring.w_beat_q == '0 && beat_q == '0);
       end else if (wvalid && wlast) begin
-        assert (beat_q == len_q[w_head] && u_ring.w_beat_q == '0);
+        assert (beat_q == w_len && u_ring.w_beat_q == '0);
       end else begin
         assert (8'(u_ring.w_beat_q) == beat_q + 8'(wvalid));
-        assert (beat_q + 8'(wvalid) <= len_q[w_head]);
+        assert (beat_q + 8'(wvalid) <= w_len);
       end
 
       if (u_ring.rearm_q) begin
-        assert (!in_ring_q && u_ring.wptr_q == '0);
+        assert (u_ring.previous_q);
+      end
+      if (u_ring.previous_q) begin
+        assert (!in_ring_q && u_ring.wptr_q == '0 && !u_ring.armed_q);
       end
       if (armed_once_q && !in_ring_q) begin
-        assert (u_ring.rearm_q);
+        assert (!u_ring.armed_q);
+        if (!u_ring.previous_q) begin
+          assert (u_ring.close_ptr_q == u_ring.b_ptr_q && u_ring.open_len_q == '0);
+          assert (u_ring.wl_done_ptr_q == u_ring.close_ptr_q && !awvalid && !wvalid);
+          assert (u_ring.wptr_q == '0);
+        end
       end
       if (frozen_q) begin
         assert (in_ring_q && u_ring.halted_q);
       end
-      if (in_ring_q && !u_ring.halted_q) begin
-        assert (32'(u_ring.owed_q) <= 32'(pending));
-        if (32'(pending) == 32'(u_ring.owed_q)) begin
-          assert (u_ring.wptr_q == next_q);
-        end
+      if (in_ring_q && !u_ring.halted_q && (pending == '0)) begin
+        assert (u_ring.wptr_q == next_q);
       end
     end
   end
@@ -452,11 +470,9 @@ module bmb_formal_ring
             assert (next_q == slot_q[entry] + RingPtrBits'(len_q[entry]) + 1'b1);
           end
         end
-        if (in_ring_q && !u_ring.halted_q) begin
-          assert (current_q[entry] == (k >= 32'(u_ring.owed_q)));
-          if (k == 32'(u_ring.owed_q)) begin
-            assert (u_ring.wptr_q == slot_q[entry]);
-          end
+        assert (current_q[entry] == in_ring_q);
+        if (in_ring_q && !u_ring.halted_q && (k == 0)) begin
+          assert (u_ring.wptr_q == slot_q[entry]);
         end
       end
     end

@@ -269,34 +269,59 @@ module tb_result
   logic [1:0] error_resp = 2'b10;
   bit b_hold = 1'b0;
   int b_accepted = 0;
+  int aw_count = 0;
+  int w_early = 0;
+  bit aw_waits_for_w = 1'b0;
+  bit w_waits_for_aw = 1'b0;
   int last_wlast_cycle = 0;
 
   // Sampled and driven on the falling edge, so each handshake is seen as it was at the rising edge
   always @(negedge clk) begin
     if (rst_n) begin
+      // Slaves that wait on the other channel: AWREADY only while WVALID is high, and WREADY
+      // only while an AW is offered or accepted and still has beats to come
+      if (aw_waits_for_w) awready = wvalid;
+      if (w_waits_for_aw) wready = awvalid || aw_queue.size() != 0;
+
       if (awvalid && awready) begin
-        aw_queue.push_back('{addr: awaddr, beats: int'(awlen) + 1});
+        aw_count++;
+        // A burst whose beats were all taken before its AW goes straight to the response
+        if (w_early != 0) begin
+          b_queue.push_back('{addr: awaddr, beats: int'(awlen) + 1});
+          b_due.push_back(cycle + b_delay);
+          w_early--;
+        end else begin
+          aw_queue.push_back('{addr: awaddr, beats: int'(awlen) + 1});
+        end
         if (int'(awaddr[11:0]) + (int'(awlen) + 1) * 16 > 4096) begin
           $display("ERROR burst crosses 4 KB at 0x%08h", awaddr);
           errors++;
         end
       end
+      // The burst on W is the oldest accepted one, or else the AW on offer
       if (wvalid && wready) begin
-        if (aw_queue.size() == 0) begin
-          $display("ERROR W beat before its AW");
+        if (aw_queue.size() == 0 && (!awvalid || awready || w_early != 0)) begin
+          $display("ERROR W beat before its AW was offered");
           errors++;
         end else begin
+          burst_t on_w;
+          on_w = (aw_queue.size() != 0) ? aw_queue[0]
+              : '{addr: awaddr, beats: int'(awlen) + 1};
           written_data.push_back(wdata);
-          written_addr.push_back(aw_queue[0].addr + 32'(16 * w_count));
+          written_addr.push_back(on_w.addr + 32'(16 * w_count));
           w_count++;
-          if (wlast != (w_count == aw_queue[0].beats)) begin
-            $display("ERROR WLAST on beat %0d of %0d", w_count, aw_queue[0].beats);
+          if (wlast != (w_count == on_w.beats)) begin
+            $display("ERROR WLAST on beat %0d of %0d", w_count, on_w.beats);
             errors++;
           end
           if (wlast) begin
             last_wlast_cycle = cycle;
-            b_queue.push_back(aw_queue.pop_front());
-            b_due.push_back(cycle + b_delay);
+            if (aw_queue.size() != 0) begin
+              b_queue.push_back(aw_queue.pop_front());
+              b_due.push_back(cycle + b_delay);
+            end else begin
+              w_early++;
+            end
             w_count = 0;
           end
         end
@@ -764,7 +789,7 @@ module tb_result
         errors++;
       end
     end
-    // Re-enabling does not wait for the late response, which then moves nothing
+    // The re-arm waits for the late response, which then moves nothing
     ring_enable(1'b0);
     ring_enable(1'b1);
     step(5);
@@ -783,7 +808,7 @@ module tb_result
                  int'(stat.sent) - sent_before);
         errors++;
       end
-      // The late response was taken first and ignored, so slot 0 holds the new record
+      // The late response came during the re-arm, so slot 0 holds the new record
       ring_expect.push_back(full_record(body));
       check_ring("after watchdog");
     end
@@ -814,7 +839,7 @@ module tb_result
           cycle - 1 - last_wlast_cycle);
       errors++;
     end
-    // The late response is owed to the forgotten burst and moves nothing
+    // The late response comes during the re-arm and moves nothing
     ring_enable(1'b0);
     ring_enable(1'b1);
     ctrl.watchdog_cycles = '0;
@@ -829,6 +854,172 @@ module tb_result
     end
     written_data.delete();
     written_addr.delete();
+  endtask
+
+  // AXI4 slaves that wait for the other channel. Every record must reach the ring in order.
+  task automatic test_channel_order();
+    logic [119:0] body;
+    for (int mode = 0; mode < 3; mode++) begin
+      aw_waits_for_w = (mode != 1);
+      w_waits_for_aw = (mode != 0);
+      for (int n = 0; n < 40; n++) begin
+        body = make_body(n % (Pixels - 1), timestamp, 2);
+        send(body);
+        ring_expect.push_back(full_record(body));
+      end
+      wait_quiet();
+      check_ring($sformatf("slave mode %0d", mode));
+    end
+    aw_waits_for_w = 1'b0;
+    w_waits_for_aw = 1'b0;
+    awready = 1'b1;
+    wready = 1'b1;
+  endtask
+
+  // Bursts of the first ring wait for their responses while ENABLE rises, falls during the
+  // re-arm, rises and falls again. Their late OKAYs must move neither RING_WPTR of the new ring
+  // nor RING_SENT. The next enable then starts the ring at slot 0.
+  task automatic test_rearm_disable();
+    int sent_before;
+    int accepted_before;
+    logic [119:0] body;
+    b_hold = 1'b1;
+    for (int n = 0; n < 3; n++) send(make_body(Pixels - 1, timestamp, 2));
+    while (b_queue.size() != 3) step();
+    sent_before = int'(stat.sent);
+
+    ring_enable(1'b0);
+    ring_enable(1'b1);
+    ring_enable(1'b0);
+    ring_enable(1'b1);
+    step(10);
+    ring_enable(1'b0);
+    if (stat.wptr != 0) begin
+      $display("ERROR wptr %0d after the enable, expected 0", stat.wptr);
+      errors++;
+    end
+
+    accepted_before = b_accepted;
+    b_hold = 1'b0;
+    while (b_accepted < accepted_before + 3) begin
+      if (stat.wptr != 0) begin
+        $display("ERROR a response of the earlier ring moved wptr to %0d", stat.wptr);
+        errors++;
+        break;
+      end
+      step();
+    end
+    wait_quiet();
+    if (stat.wptr != 0 || int'(stat.sent) != sent_before) begin
+      $display("ERROR after the earlier ring's responses: wptr %0d, sent %0d, expected 0 and 0",
+               stat.wptr, int'(stat.sent) - sent_before);
+      errors++;
+    end
+
+    ring_enable(1'b1);
+    written_data.delete();
+    written_addr.delete();
+    slot_next = 0;
+    body = make_body(5, timestamp, 2);
+    send(body);
+    wait_quiet();
+    if (stat.wptr != 1) begin
+      $display("ERROR wptr %0d after the first record of the new ring", stat.wptr);
+      errors++;
+    end
+    ring_expect.push_back(full_record(body));
+    check_ring("after a disable during the re-arm");
+  endtask
+
+  // A response withheld for good keeps the writer re-arming through two enables, with the
+  // records behind it waiting and RING_WPTR at 0. Once it comes, the next ring starts at slot 0.
+  task automatic test_withheld_response();
+    int sent_before;
+    int aw_before;
+    int dropped_before;
+    logic [119:0] body;
+    ctrl.watchdog_cycles = 24'd20;
+    b_hold = 1'b1;
+    send(make_body(Pixels - 1, timestamp, 2));
+    while (!stat.halted) step();
+    ctrl.watchdog_cycles = '0;
+    sent_before = int'(stat.sent);
+    dropped_before = int'(stat.dropped_full) + int'(stat.dropped_age);
+
+    ring_enable(1'b0);
+    ring_enable(1'b1);
+    aw_before = aw_count;
+    body = make_body(Pixels - 1, timestamp, 2);
+    send(body);
+    step(200);
+    ring_enable(1'b0);
+    ring_enable(1'b1);
+    for (int n = 0; n < 300; n++) begin
+      if (stat.wptr != 0 || aw_count != aw_before || stat.halted) begin
+        $display("ERROR re-arm with a withheld response: wptr %0d, %0d bursts, halted %0d",
+                 stat.wptr, aw_count - aw_before, stat.halted);
+        errors++;
+        break;
+      end
+      step();
+    end
+
+    written_data.delete();
+    written_addr.delete();
+    slot_next = 0;
+    b_hold = 1'b0;
+    wait_quiet();
+    if (stat.wptr != 1 || int'(stat.sent) != sent_before + 1 || stat.halted
+        || int'(stat.dropped_full) + int'(stat.dropped_age) != dropped_before) begin
+      $display("ERROR after the withheld response: wptr %0d sent %0d halted %0d dropped %0d",
+               stat.wptr, int'(stat.sent) - sent_before, stat.halted,
+               int'(stat.dropped_full) + int'(stat.dropped_age) - dropped_before);
+      errors++;
+    end
+    ring_expect.push_back(full_record(body));
+    check_ring("after the withheld response");
+  endtask
+
+  // An SLVERR of the previous ring's burst that arrives during the re-arm halts nothing and
+  // logs nothing. An SLVERR of the first burst of the new ring halts it with that burst's
+  // AWADDR.
+  task automatic test_rearm_errors();
+    int sent_before;
+    error_at   = RingBase + 32'(16 * (slot_next % (1 << RingLog2)));
+    error_resp = 2'b10;
+    b_hold     = 1'b1;
+    send(make_body(Pixels - 1, timestamp, 2));
+    while (b_queue.size() != 1) step();
+    ring_enable(1'b0);
+    ring_enable(1'b1);
+    sent_before = int'(stat.sent);
+    b_hold = 1'b0;
+    wait_quiet();
+    if (stat.halted || stat.error_cause != 0 || stat.error_addr != 0 || stat.wptr != 0
+        || int'(stat.sent) != sent_before) begin
+      $display("ERROR SLVERR of the previous ring: halted %0d cause %0d addr 0x%08h wptr %0d",
+               stat.halted, stat.error_cause, stat.error_addr, stat.wptr);
+      errors++;
+    end
+
+    written_data.delete();
+    written_addr.delete();
+    slot_next = 0;
+    error_at  = RingBase;
+    send(make_body(Pixels - 1, timestamp, 2));
+    wait_quiet();
+    if (!stat.halted || stat.error_cause != 2'd2 || stat.error_addr != RingBase
+        || stat.wptr != 0) begin
+      $display("ERROR SLVERR of the new ring's first burst: halted %0d cause %0d addr 0x%08h",
+               stat.halted, stat.error_cause, stat.error_addr);
+      errors++;
+    end
+    error_at = '1;
+    ring_enable(1'b0);
+    ring_enable(1'b1);
+    written_data.delete();
+    written_addr.delete();
+    slot_next = 0;
   endtask
 
 
@@ -883,6 +1074,10 @@ module tb_result
     check_ring("backpressure");
     test_errors();
     test_watchdog_raised();
+    test_rearm_disable();
+    test_withheld_response();
+    test_rearm_errors();
+    test_channel_order();
 
     $display(
         "tb_result build %0d: longest word-0 read %0d cycles, %0d table writes, %0d corrected, %0d uncorrectable, %0d sweeps, %0d marked, %0d dropped for age",
