@@ -272,7 +272,7 @@ module boundaries.
 Timing fixes in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Six paths are shaped for 450 MHz. In their plain form they miss it or leave too little
+Eight paths are shaped for 450 MHz. In their plain form they miss it or leave too little
 for the wire delay of placement. The structure below leaves everything seen at the ports as
 it is, except that the register unit's reads described last take a wait state more.
 
@@ -320,6 +320,25 @@ response pointer, from a free-running cycle count and compare the difference wit
 slots now counts its own wait, stopping at the largest ``WATCHDOG`` value, and compares it
 on its own, so the pointer only picks a finished compare. Both counts of owed responses are
 formed before the timeout picks one.
+
+The wrap sweep's time register fed every age compare of the result store, 42 loads on one
+net in the last ``make synth``, and that net made up 1.1 ns of the path to the table's stale
+marks, which had 56.8 ps of slack. The sweep now loads eight copies of the register in the
+same cycle, one each for the input stage, the update queue, the table and the commit point
+and four for the record queue, eight slots each. No copy feeds more than nine compares.
+Yosys would merge identical flops again (``opt_merge``), so every copy's process carries a
+``keep`` attribute. ``make check-result-copies`` synthesizes ``bmb_result`` alone in Yosys
+(``synth -flatten -noabc``, ``opt -full``, ``opt -purge``) and fails unless all 128 flops of
+the copies are kept and no copy bit has more than 18 gate inputs. It finds 1 to 18 inputs
+per copy bit, where the single register had 41 to 82. ``make synth`` has not been run with
+the copies.
+
+The record check code (``bmb_pkg::record_check``) was written as the bit-serial CRC-8 and
+mapped to a long XOR chain in some runs. It is now one parity per check bit over a constant
+mask of the 120 body bits. The masks are computed at elaboration by a constant function from
+the CRC definition in the Interface document, and a constant input bit carries the initial
+value and the final XOR. The proof ``dv/formal/record_check`` shows the new form equal to
+the bit-serial one for every body (``make formal``).
 
 What is not covered
 -------------------
