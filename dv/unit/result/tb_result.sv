@@ -860,6 +860,8 @@ module tb_result
   task automatic test_channel_order();
     logic [119:0] body;
     for (int mode = 0; mode < 3; mode++) begin
+      awready = 1'b1;
+      wready = 1'b1;
       aw_waits_for_w = (mode != 1);
       w_waits_for_aw = (mode != 0);
       for (int n = 0; n < 40; n++) begin
@@ -932,7 +934,8 @@ module tb_result
   endtask
 
   // A response withheld for good keeps the writer re-arming through two enables, with the
-  // records behind it waiting and RING_WPTR at 0. Once it comes, the next ring starts at slot 0.
+  // record sent after the second waiting and RING_WPTR at 0. Once the response comes, that
+  // record goes to slot 0.
   task automatic test_withheld_response();
     int sent_before;
     int aw_before;
@@ -946,14 +949,14 @@ module tb_result
     sent_before = int'(stat.sent);
     dropped_before = int'(stat.dropped_full) + int'(stat.dropped_age);
 
+    aw_before = aw_count;
     ring_enable(1'b0);
     ring_enable(1'b1);
-    aw_before = aw_count;
-    body = make_body(Pixels - 1, timestamp, 2);
-    send(body);
     step(200);
     ring_enable(1'b0);
     ring_enable(1'b1);
+    body = make_body(Pixels - 1, timestamp, 2);
+    send(body);
     for (int n = 0; n < 300; n++) begin
       if (stat.wptr != 0 || aw_count != aw_before || stat.halted) begin
         $display("ERROR re-arm with a withheld response: wptr %0d, %0d bursts, halted %0d",
