@@ -298,7 +298,7 @@ module bmb_result_ring
   end
 
   // Bursts of an earlier ring may still be open after an enable. That state ends only when
-  // they are answered or forgotten, whatever ENABLE does meanwhile, because a disable during
+  // every one of them is answered, whatever ENABLE does meanwhile, because a disable during
   // the wait would otherwise let their responses move the new ring's pointer.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -425,9 +425,9 @@ module bmb_result_ring
   end
 
   // Response watchdog. Every response slot counts the cycles since the later of its burst's AW
-  // handshake and last W beat and stops at the largest WATCHDOG value, so a wait never wraps. Each count is compared with
-  // WATCHDOG on its own and the response pointer only picks a finished compare, which keeps the
-  // pointer's fanout and the compare out of series.
+  // handshake and last W beat and stops at the largest WATCHDOG value, so a wait never wraps.
+  // Each count is compared with WATCHDOG on its own and the response pointer only picks a
+  // finished compare, which keeps the pointer's fanout and the compare out of series.
   for (genvar i = 0; i < MaxOutstanding; i++) begin : g_wait
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
