@@ -567,8 +567,8 @@ every cycle. The store must hold the estimator before it has taken 200 records a
 refuse it for 300 cycles with nothing counted in ``RING_DROP_FIFO``. The held record is then
 marked late, and it must be taken in the same cycle, counted once in ``RING_DROP_FIFO`` with
 one RESULT_OVERFLOW pulse. Once AWREADY rises, every record taken must be written in order,
-and a late record offered with room must be kept. The store took 39 records before it held
-the estimator in the default build and 41 in the small build (``make test-result``).
+and a late record offered with room must be kept. The store took 34 records before it held
+the estimator in the default build and 48 in the small build (``make test-result``).
 A burst then waits 2^25 + 100 cycles with ``WATCHDOG`` at 0, longer than a 25-bit cycle count
 holds, and must time out in the cycle after ``WATCHDOG`` is set to 1,000. The long wait costs
 about 100 s of run time per build in ``make test-result``.
