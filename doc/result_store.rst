@@ -261,9 +261,9 @@ When ``RING_CTRL.ENABLE`` goes from 0 to 1, ``RING_WPTR`` reads 0 and ``RING_HAL
 ``RING_ERR_ADDR`` and ``RING_ERR_CAUSE`` are cleared in that same cycle, and the register unit
 sets ``RING_RPTR`` to 0. The writer then waits until every burst it has issued has had its
 response, timed-out bursts included, and has sent all its W beats. Then ``RING_BASE`` and
-``RING_SIZE`` are taken, the allocation pointer starts at 0 and committing begins. Records
-that reach the commit point during the wait stay there, and with a slow interconnect the
-queue fills and the estimator waits as well. A response of an earlier ring can therefore
+``RING_SIZE`` are taken, the allocation pointer starts at 0 and committing begins. While
+``ENABLE`` stays set, records that reach the commit point wait there, and with a slow
+interconnect the queue fills and the estimator waits as well. A response of an earlier ring can therefore
 never be taken for a burst of the new ring.
 
 Responses during the wait move nothing. An OKAY adds to neither ``RING_WPTR`` nor
