@@ -544,6 +544,38 @@ class bmb_tb_sb;
     scan_next_pixel[half] = (pixel + 1) % cfg.Pixels;
   endfunction
 
+`ifdef BMB_GATE
+  // A gate-level run has no scan channel, so each half is taken from the events the reference
+  // ingress accepted into it, with counters that saturate as the design's do, and the peak
+  // search of the model places the windows. The half must hold every accepted event, so a
+  // design that drops one gives other records or another LOSS than the model.
+  function void model_scan(int half);
+    int unsigned counter_max = (1 << cfg.CounterBits) - 1;
+    for (int pixel = 0; pixel < int'(cfg.Pixels); pixel++) begin
+      for (int bin = 0; bin < int'(words_per_pixel * CountersPerWord); bin++) begin
+        int unsigned hits = counter_hits[half][pixel][bin];
+        int unsigned count = (hits > counter_max) ? counter_max : hits;
+        scan_counts[half][pixel][bin] = count;
+        scan_sum[half][pixel] += count;
+        scan_clip[half][pixel] += hits - count;
+      end
+      scan_clean_clip[half][pixel] = scan_clip[half][pixel];
+      scan_model_clip[half][pixel] = scan_clip[half][pixel];
+      clip_reported[pixel] += scan_clip[half][pixel];
+      pixel_scanned(half, pixel);
+      void'(clip_expected[pixel].pop_back());
+      if (half == 0) begin
+        ctx_t entry = bmb_ref_pkg::ref_peak(cfg, shadow, coarse_hist[pixel], 1'b0,
+                                            PixelBits'(pixel), TagBits'(frames.frame));
+        ref_ingress.write_window(entry);
+        ctx_store[frames.frame * PixelsMax + pixel] = entry;
+        if (entry.win_valid != 0) ctx_windows++;
+        coarse_fresh[pixel] = 0;
+      end
+    end
+  endfunction
+`endif
+
   function void clip_report(clip_rpt_t report);
     int pixel = report.pixel;
     longint expected;
@@ -817,6 +849,10 @@ class bmb_tb_sb;
         shadow.ring_base + AxiAddrBits'((int'(ring_pointer) % slots) * 16);
     int frame = record.body.frame;
     int pixel = record.body.pixel;
+`ifdef BMB_GATE
+    // Records reach the model only here, each in the order the ring has it
+    result(record.body);
+`endif
     ring_records++;
     ring_store[frame * PixelsMax + pixel] = record;
     // A burst of the ring before a re-enable has slots of that ring

@@ -15,9 +15,14 @@ module bmb_tb_top;
 
   bmb_tb_if tb_if (.clk(clk));
 
+  // A gate-level netlist has its build fixed by synthesis and no parameters left
+`ifdef BMB_GATE
+  bmb_tcspc u_dut (
+`else
   bmb_tcspc #(
     .Cfg(Cfg)
   ) u_dut (
+`endif
     .clk_i          (clk),
     .rst_ni         (tb_if.rst_n),
     .ev_valid_i     (tb_if.ev_valid),
@@ -60,6 +65,8 @@ module bmb_tb_top;
     .irq_o          (tb_if.irq)
   );
 
+  // Monitors on the unit channels and the macro hooks need the RTL's hierarchy
+`ifndef BMB_GATE
   bind bmb_tcspc bmb_tb_chan_mon u_tb_chan_mon (
     .clk_i     (clk_i),
     .rst_n     (rst_n),
@@ -103,6 +110,7 @@ module bmb_tb_top;
     .res       (res),
     .res_ready (res_ready)
   );
+`endif
 
   // Environment
   bmb_tb_spad    spad;
@@ -219,6 +227,13 @@ module bmb_tb_top;
       if (sb.frames.started != started_before) sb.void_half[0] = 1'b0;
       if (sb.frames.phase == PhaseFine && phase_before != PhaseFine) sb.void_half[1] = 1'b0;
       if (sb.frames.phase == PhaseGap && phase_before != PhaseGap) sb.gap_started();
+`ifdef BMB_GATE
+      // No scan channel to watch, so the model scans each half as its phase ends
+      if (sb.frames.aborts == aborts_before && sb.frames.phase != phase_before) begin
+        if (phase_before == PhaseCoarse) sb.model_scan(0);
+        if (phase_before == PhaseFine) sb.model_scan(1);
+      end
+`endif
       if (tb_if.mk_valid && sb.frames.phase != phase_before && tb_if.ev_valid != 0)
         cover_counts.boundary_events[sb.frames.phase]++;
       if (tb_if.ev_valid == 2'b11 && tb_if.ev_pixel[0] == tb_if.ev_pixel[1] &&
@@ -262,6 +277,11 @@ module bmb_tb_top;
     end
   end
 
+`ifdef BMB_GATE
+  // Only the gate-level tests and what they call, taken from the test files by the build
+  // (dv/tb/bmb_tb_gate_tests.py), because the other tests reach into the RTL
+  `include "bmb_tb_gate_tests.svh"
+`else
   `include "bmb_top_tests.svh"
   `include "bmb_top_directed.svh"
   `include "bmb_top_registers_header.svh"
@@ -277,6 +297,7 @@ module bmb_tb_top;
   `include "bmb_top_fine_step.svh"
   `include "bmb_top_maint_bound.svh"
   `include "bmb_top_record_stall.svh"
+`endif
 
   // One process per entry of run_test, written by the build (dv/tb/bmb_tb_test_processes.py)
   `include "bmb_tb_test_processes.svh"
