@@ -174,3 +174,22 @@ gate-reset:
 	    --cells $(or $(GATE_CELLS),no-cell-models) || failed="$$failed $$unit"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "gate-reset: FAILED:$$failed"; exit 1; fi
+
+# Gate-level runs of the whole block on the netlist of make synth: top-level tests in
+# Verilator (GATE_TESTS, with the testbench's gate build, BMB_GATE) and the reset check in
+# Icarus, which must leave every control output known
+GATE_NETLIST ?= $(BUILD)/synth/flow/results/asap7/bmb_tcspc/base/1_2_yosys.v
+GATE_TESTS   ?= smoke
+GATE_JOBS    ?= 4
+GATE_CONTROL := m_axi_awvalid_o m_axi_wvalid_o m_axi_bready_o pready_o pslverr_o irq_o
+
+.PHONY: gate-sim gate-reset-top
+gate-sim:
+	VERILATOR=$(VERILATOR) PYTHON=$(PYTHON) JOBS=$(GATE_JOBS) SEED=$(TB_TOP_SEED) \
+	  syn/gate_sim.sh $(GATE_NETLIST) $(BUILD)/gate_sim $(GATE_TESTS)
+
+gate-reset-top:
+	$(PYTHON) syn/gate_reset.py --unit bmb_tcspc --netlist $(GATE_NETLIST) \
+	  --cells $(or $(GATE_CELLS),no-cell-models) \
+	  --models dv/models/fakeram7_2048x39.sv dv/models/fakeram7_128x64.sv --include dv/models \
+	  --require $(GATE_CONTROL) --out $(BUILD)/gate_reset/bmb_tcspc

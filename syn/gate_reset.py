@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
-"""Simulates a unit's gate-level netlist in Icarus from an all-X state through reset and
-fails if any output bit is still X afterwards."""
+"""Simulates a gate-level netlist in Icarus from an all-X state through reset and fails if an
+output bit that must be known is still X afterwards (every output unless --require names
+some)."""
 
 import argparse
 import re
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 HALF_PERIOD_PS = 1111
@@ -27,6 +29,7 @@ module bmb_gate_reset_tb;
   );
 
   always #{half} clk_i = ~clk_i;
+{memories}
 
   // A few cycles out of reset first must leave some output X, or the check below could
   // not fail
@@ -35,6 +38,7 @@ module bmb_gate_reset_tb;
     #({half} / 2);
 {x_checks}
     $display("gate_reset: %0d outputs X before reset", unknown);
+{x_required}
     rst_ni = 1'b0;
     repeat ({reset_cycles}) @(posedge clk_i);
     #({half} / 2) rst_ni = 1'b1;
@@ -69,6 +73,15 @@ def read_ports(netlist, unit):
     return ports
 
 
+def read_macros(netlist, unit):
+    """Instance names of the SRAM macros in the unit's module, as written in the netlist."""
+    text = netlist.read_text()
+    start = re.search(rf"^module {re.escape(unit)}\s*\(", text, re.MULTILINE)
+    end = text.index("endmodule", start.end())
+    return re.findall(r"^\s*fakeram7_\w+\s+(\\\S+ |\w+)\s*\(", text[start.end():end],
+                      re.MULTILINE)
+
+
 def declaration(kind, width, name, value=""):
     vector = f"[{width - 1}:0] " if width > 1 else ""
     return f"  {kind} {vector}{name}{value};"
@@ -80,13 +93,19 @@ def main():
     parser.add_argument("--netlist", required=True, type=Path)
     parser.add_argument("--cells", required=True, nargs="+", type=Path,
                         help="Verilog models of the standard cells")
+    parser.add_argument("--models", nargs="*", default=[], type=Path,
+                        help="Verilog models of the SRAM macros, which start X here")
+    parser.add_argument("--include", nargs="*", default=[], type=Path,
+                        help="include folders of the models")
+    parser.add_argument("--require", nargs="*", default=[],
+                        help="outputs that must be known after reset; the others are reported")
     parser.add_argument("--out", required=True, type=Path)
     args = parser.parse_args()
 
     if not args.netlist.is_file():
         print(f"gate_reset {args.unit}: FAILED: no netlist {args.netlist}")
         return 1
-    missing = [cell for cell in args.cells if not cell.is_file()]
+    missing = [cell for cell in args.cells + args.models if not cell.is_file()]
     if missing:
         print(f"gate_reset {args.unit}: FAILED: no cell models {missing[0]}")
         return 1
@@ -94,14 +113,32 @@ def main():
     inputs = [(width, name) for direction, width, name in ports
               if direction == "input" and name not in ("clk_i", "rst_ni")]
     outputs = [(width, name) for direction, width, name in ports if direction == "output"]
+    unknown_names = sorted(set(args.require) - {name for _, name in outputs})
+    if unknown_names:
+        print(f"gate_reset {args.unit}: FAILED: no output {' '.join(unknown_names)}")
+        return 1
+    required = set(args.require) or {name for _, name in outputs}
+
+    # The macro models fill their arrays with random words at time 0, so every row is set to
+    # X one step later. A macro read outside a read cycle still gives random known words.
+    macros = read_macros(args.netlist, args.unit) if args.models else []
+    memories = []
+    for instance in macros:
+        memories.append(f"  initial #1 for (int row = 0; row < $size(u_dut.{instance}.mem); row++)\n"
+                        f"    u_dut.{instance}.mem[row] = 'x;")
+        memories.append(f"  initial #2 if (^u_dut.{instance}.mem[0] !== 1'bx)\n"
+                        f"    $display(\"gate_reset: memory not X: {instance.strip()}\");")
 
     # Every input other than clock and reset is held at zero, the idle value of the valids
     # and of the APB4 select
     checks = []
     x_checks = []
+    x_required = []
     for width, name in outputs:
         checks.append(f"    if ((^{name}) === 1'bx) $display(\"gate_reset: X in {name} %b\", {name});")
         x_checks.append(f"    if ((^{name}) === 1'bx) unknown = unknown + 1;")
+        if name in required:
+            x_required.append(f"    if ((^{name}) === 1'bx) $display(\"gate_reset: X before reset in {name}\");")
     text = TESTBENCH.format(
         unit=args.unit,
         inputs="\n".join(declaration("reg", width, name, f" = {width}'d0") for width, name in inputs),
@@ -113,6 +150,8 @@ def main():
         reset_cycles=RESET_CYCLES,
         settle_cycles=SETTLE_CYCLES,
         checks="\n".join(checks),
+        memories="\n".join(memories),
+        x_required="\n".join(x_required),
     )
     args.out.mkdir(parents=True, exist_ok=True)
     testbench = args.out / "bmb_gate_reset_tb.v"
@@ -120,20 +159,33 @@ def main():
 
     simulation = args.out / "gate_reset.vvp"
     compile_log = args.out / "iverilog.log"
+    started = time.monotonic()
     with compile_log.open("w") as log:
-        status = subprocess.run(["iverilog", "-g2012", "-o", str(simulation), str(testbench),
-                                 str(args.netlist), *map(str, args.cells)],
+        status = subprocess.run(["iverilog", "-g2012", "-o", str(simulation),
+                                 *[f"-I{folder}" for folder in args.include], str(testbench),
+                                 str(args.netlist), *map(str, args.cells),
+                                 *map(str, args.models)],
                                 stdout=log, stderr=subprocess.STDOUT).returncode
+    compile_seconds = time.monotonic() - started
     if status:
         print(compile_log.read_text()[-3000:])
         print(f"gate_reset {args.unit}: FAILED: iverilog, log {compile_log}")
         return 1
+    started = time.monotonic()
     run = subprocess.run(["vvp", "-n", str(simulation)], capture_output=True, text=True)
+    run_seconds = time.monotonic() - started
+    print(f"gate_reset {args.unit}: iverilog {compile_seconds:.0f} s, vvp {run_seconds:.0f} s, "
+          f"{len(macros)} macros set to X")
     (args.out / "vvp.log").write_text(run.stdout + run.stderr)
     lines = run.stdout.splitlines()
     if run.returncode or "gate_reset: done" not in lines:
         print(run.stdout[-3000:] + run.stderr[-3000:])
         print(f"gate_reset {args.unit}: FAILED: simulation did not finish")
+        return 1
+    not_x = [line for line in lines if line.startswith("gate_reset: memory not X")]
+    if not_x:
+        print("\n".join(not_x))
+        print(f"gate_reset {args.unit}: FAILED: macros did not start from X")
         return 1
     before = [re.fullmatch(r"gate_reset: (\d+) outputs X before reset", line) for line in lines]
     before = [int(match.group(1)) for match in before if match]
@@ -144,14 +196,33 @@ def main():
         print(f"gate_reset {args.unit}: FAILED: no output X before reset, so the netlist did "
               f"not start from X")
         return 1
-    unknown = [line for line in lines if line.startswith("gate_reset: X in ")]
-    for line in unknown:
+    checked_before = [line.split()[-1] for line in lines
+                      if line.startswith("gate_reset: X before reset in ")]
+    if args.require:
+        print(f"gate_reset {args.unit}: X before reset in {len(checked_before)} of the "
+              f"{len(required)} checked outputs: {' '.join(checked_before)}")
+        if not checked_before:
+            print(f"gate_reset {args.unit}: FAILED: no checked output X before reset, so the "
+                  f"check could not fail")
+            return 1
+    unknown = {line.split()[4]: line for line in lines if line.startswith("gate_reset: X in ")}
+    for line in unknown.values():
         print(line)
     bits = sum(width for width, _ in outputs)
-    if unknown:
-        print(f"gate_reset {args.unit}: FAILED: {len(unknown)} of {len(outputs)} outputs "
-              f"have X after reset")
+    failing = sorted(set(unknown) & required)
+    if args.require:
+        known = [name for _, name in outputs if name not in unknown]
+        print(f"gate_reset {args.unit}: known after reset: {' '.join(known)}")
+        print(f"gate_reset {args.unit}: X after reset: {' '.join(sorted(unknown)) or 'none'}")
+    if failing:
+        print(f"gate_reset {args.unit}: FAILED: {len(failing)} of the {len(required)} checked "
+              f"outputs have X after reset: {' '.join(failing)}")
         return 1
+    if args.require:
+        print(f"gate_reset {args.unit}: {before[0]} of {len(outputs)} outputs X before reset, "
+              f"the {len(required)} checked outputs known {SETTLE_CYCLES} cycles after reset, "
+              f"{len(outputs) - len(unknown)} of {len(outputs)} outputs known in all")
+        return 0
     print(f"gate_reset {args.unit}: {before[0]} of {len(outputs)} outputs X before reset, all "
           f"{len(outputs)} ({bits} bits) known {SETTLE_CYCLES} cycles after reset")
     return 0
