@@ -181,11 +181,12 @@ gate-reset:
 GATE_NETLIST ?= $(BUILD)/synth/flow/results/asap7/bmb_tcspc/base/1_2_yosys.v
 GATE_TESTS   ?= smoke
 GATE_JOBS    ?= 4
+GATE_OPT     ?= -O1
 GATE_CONTROL := m_axi_awvalid_o m_axi_wvalid_o m_axi_bready_o pready_o pslverr_o irq_o
 
 .PHONY: gate-sim gate-reset-top
 gate-sim:
-	VERILATOR=$(VERILATOR) PYTHON=$(PYTHON) JOBS=$(GATE_JOBS) SEED=$(TB_TOP_SEED) \
+	VERILATOR=$(VERILATOR) PYTHON=$(PYTHON) JOBS=$(GATE_JOBS) OPT=$(GATE_OPT) SEED=$(TB_TOP_SEED) \
 	  syn/gate_sim.sh $(GATE_NETLIST) $(BUILD)/gate_sim $(GATE_TESTS)
 
 gate-reset-top:

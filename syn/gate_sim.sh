@@ -15,6 +15,7 @@ VERILATOR=${VERILATOR:-verilator}
 PYTHON=${PYTHON:-python3}
 JOBS=${JOBS:-4}
 SEED=${SEED:-1}
+OPT=${OPT:--O1}
 
 fail() {
   echo "gate_sim: FAILED: $*"
@@ -47,13 +48,13 @@ $PYTHON dv/tb/bmb_tb_gate_tests.py --tests "${tests[*]}" \
 $PYTHON dv/tb/bmb_tb_test_processes.py --only "${tests[*]}" dv/tests/top/bmb_top_tests.svh \
   "$out/bmb_tb_test_processes.svh" || fail "test processes"
 
-# The netlist's C++ is optimized like the RTL tests' design, the test processes not at all
+# The netlist's C++ is optimized like the RTL tests' design (OPT), the test processes not at all
 echo "gate_sim: Verilator, log $out/verilator.log"
 start=$(date +%s)
 rm -rf "$out/obj"
 $VERILATOR --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
   -Werror-USERERROR -Werror-USERFATAL -j "$JOBS" -O2 --x-assign unique --x-initial unique \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0" \
+  -MAKEFLAGS "OPT_FAST=$OPT OPT_GLOBAL=$OPT OPT_SLOW=-O0" \
   +define+BMB_GATE +incdir+dv/tb +incdir+dv/tests/top +incdir+"$out" \
   rtl/bmb_pkg.sv "$netlist" "${comb[@]}" "$here/gate_cells.v" -F dv/models/models.f \
   dv/model/bmb_ref_pkg.sv dv/tb/bmb_tb_if.sv dv/tb/bmb_tb_pkg.sv dv/tb/bmb_tb_top.sv \
