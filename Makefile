@@ -175,19 +175,25 @@ gate-reset:
 	done; \
 	if [ -n "$$failed" ]; then echo "gate-reset: FAILED:$$failed"; exit 1; fi
 
-# Gate-level runs of the whole block on the netlist of make synth: top-level tests in
-# Verilator (GATE_TESTS, with the testbench's gate build, BMB_GATE) and the reset check in
-# Icarus, which must leave every control output known
+# Gate-level runs of the whole block on the netlist of make synth (outside CI): top-level
+# tests in Verilator (GATE_TESTS, with the testbench's gate build, BMB_GATE) and the reset
+# check in Icarus, which must leave every control output known
 GATE_NETLIST ?= $(BUILD)/synth/flow/results/asap7/bmb_tcspc/base/1_2_yosys.v
 GATE_TESTS   ?= smoke
 GATE_JOBS    ?= 4
 GATE_OPT     ?= -O1
 GATE_CONTROL := m_axi_awvalid_o m_axi_wvalid_o m_axi_bready_o pready_o pslverr_o irq_o
 
-.PHONY: gate-sim gate-reset-top
+GATE_SIM = VERILATOR=$(VERILATOR) PYTHON=$(PYTHON) JOBS=$(GATE_JOBS) OPT=$(GATE_OPT) \
+           SEED=$(TB_TOP_SEED) syn/gate_sim.sh
+
+.PHONY: gate-sim gate-sim-rtl gate-reset-top
 gate-sim:
-	VERILATOR=$(VERILATOR) PYTHON=$(PYTHON) JOBS=$(GATE_JOBS) OPT=$(GATE_OPT) SEED=$(TB_TOP_SEED) \
-	  syn/gate_sim.sh $(GATE_NETLIST) $(BUILD)/gate_sim $(GATE_TESTS)
+	$(GATE_SIM) $(GATE_NETLIST) $(BUILD)/gate_sim $(GATE_TESTS)
+
+# The same gate build of the testbench on the RTL, for comparison
+gate-sim-rtl:
+	$(GATE_SIM) $(RTL) $(BUILD)/gate_sim_rtl $(GATE_TESTS)
 
 gate-reset-top:
 	$(PYTHON) syn/gate_reset.py --unit bmb_tcspc --netlist $(GATE_NETLIST) \

@@ -22,24 +22,32 @@ fail() {
   exit 1
 }
 
-[ -s "$netlist" ] || fail "no netlist $netlist (make synth writes it)"
-[ -n "${FLOW_HOME:-}" ] || fail "FLOW_HOME is not set"
-cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
-comb=("$cells"/asap7sc7p5t_{AO,OA,SIMPLE,INVBUF}_RVT_TT_201020.v)
-for file in "${comb[@]}" "$cells/asap7sc7p5t_SEQ_RVT_TT_220101.v"; do
-  [ -f "$file" ] || fail "no cell models $file"
-done
+# An RTL folder in place of the netlist runs the same gate build on the RTL, to compare
+if [ -d "$netlist" ]; then
+  [ -f "$netlist/bmb_tcspc.f" ] || fail "no file list in $netlist"
+  design=(-F "$netlist/bmb_tcspc.f")
+  echo "gate_sim: the RTL in $netlist in place of a netlist"
+else
+  [ -s "$netlist" ] || fail "no netlist $netlist (make synth writes it)"
+  [ -n "${FLOW_HOME:-}" ] || fail "FLOW_HOME is not set"
+  cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+  comb=("$cells"/asap7sc7p5t_{AO,OA,SIMPLE,INVBUF}_RVT_TT_201020.v)
+  for file in "${comb[@]}" "$cells/asap7sc7p5t_SEQ_RVT_TT_220101.v"; do
+    [ -f "$file" ] || fail "no cell models $file"
+  done
 
-# Every sequential cell of the netlist needs a model of ours
-used=$(grep -oE '^\s*[A-Za-z0-9_]+_ASAP7_75t_R\b' "$netlist" | tr -d ' ' | sort -u)
-seq_cells=$(sed -n 's/^module \([A-Za-z0-9_]*\) .*/\1/p' "$cells/asap7sc7p5t_SEQ_RVT_TT_220101.v")
-ours=$(sed -n 's/^module \([A-Za-z0-9_]*\) .*/\1/p' "$here/gate_cells.v")
-for cell in $used; do
-  if grep -qx "$cell" <<< "$seq_cells" && ! grep -qx "$cell" <<< "$ours"; then
-    fail "sequential cell $cell has no model in syn/gate_cells.v"
-  fi
-done
-echo "gate_sim: $(grep -cE '^\s*[A-Za-z0-9_]+_ASAP7_75t_R ' "$netlist") cells, $(grep -cE '^\s*fakeram7_' "$netlist") macros in $netlist"
+  # Every sequential cell of the netlist needs a model of ours
+  used=$(grep -oE '^\s*[A-Za-z0-9_]+_ASAP7_75t_R\b' "$netlist" | tr -d ' ' | sort -u)
+  seq_cells=$(sed -n 's/^module \([A-Za-z0-9_]*\) .*/\1/p' "$cells/asap7sc7p5t_SEQ_RVT_TT_220101.v")
+  ours=$(sed -n 's/^module \([A-Za-z0-9_]*\) .*/\1/p' "$here/gate_cells.v")
+  for cell in $used; do
+    if grep -qx "$cell" <<< "$seq_cells" && ! grep -qx "$cell" <<< "$ours"; then
+      fail "sequential cell $cell has no model in syn/gate_cells.v"
+    fi
+  done
+  echo "gate_sim: $(grep -cE '^\s*[A-Za-z0-9_]+_ASAP7_75t_R ' "$netlist") cells, $(grep -cE '^\s*fakeram7_' "$netlist") macros in $netlist"
+  design=(rtl/bmb_pkg.sv "$netlist" "${comb[@]}" "$here/gate_cells.v")
+fi
 
 # Only the named tests are compiled, with what they call
 $PYTHON dv/tb/bmb_tb_gate_tests.py --tests "${tests[*]}" \
@@ -56,7 +64,7 @@ $VERILATOR --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECI
   -Werror-USERERROR -Werror-USERFATAL -j "$JOBS" -O2 --x-assign unique --x-initial unique \
   -MAKEFLAGS "OPT_FAST=$OPT OPT_GLOBAL=$OPT OPT_SLOW=-O0" \
   +define+BMB_GATE +incdir+dv/tb +incdir+dv/tests/top +incdir+"$out" \
-  rtl/bmb_pkg.sv "$netlist" "${comb[@]}" "$here/gate_cells.v" -F dv/models/models.f \
+  "${design[@]}" -F dv/models/models.f \
   dv/model/bmb_ref_pkg.sv dv/tb/bmb_tb_if.sv dv/tb/bmb_tb_pkg.sv dv/tb/bmb_tb_top.sv \
   --top-module bmb_tb_top -GBuild=0 -Mdir "$out/obj" -o Vtb > "$out/verilator.log" 2>&1
 status=$?
