@@ -321,6 +321,132 @@ slots now counts its own wait, stopping at the largest ``WATCHDOG`` value, and c
 on its own, so the pointer only picks a finished compare. Both counts of owed responses are
 formed before the timeout picks one.
 
+Gate-level runs of the whole block
+----------------------------------
+
+The flat netlist that ``make synth`` leaves in
+``$(BUILD)/synth/flow/results/asap7/bmb_tcspc/base/1_2_yosys.v`` can be simulated with the
+platform's RVT cell models and the testbench's SRAM models (``dv/models``). We use it to
+check that synthesis kept the function of the RTL and that the block comes out of reset
+cleanly when every flop and macro word starts unknown. Both targets run outside CI, read
+the netlist from ``GATE_NETLIST`` (by default the path above) and fail when it is missing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Target
+     - What it does
+   * - ``make gate-sim``
+     - Compiles the netlist with the top-level testbench in Verilator and runs the tests
+       in ``GATE_TESTS`` (``smoke`` by default), each judged by its PASS line
+   * - ``make gate-sim-rtl``
+     - The same gate build of the testbench with the RTL in place of the netlist
+   * - ``make gate-reset-top``
+     - Runs the netlist in Icarus from an all-X state through reset and fails if a
+       control output is X afterwards
+
+Top-level test on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-sim`` builds the testbench with ``BMB_GATE`` defined around the netlist
+(``syn/gate_sim.sh``). The four combinational cell files of the platform are used as they
+are. The platform's flop models are UDP tables clocked by the delayed signals of
+``$setuphold``, and Verilator ignores specify blocks, so those signals are never driven.
+``syn/gate_cells.v`` therefore holds models of the ASAP7 flops with the same function, and
+the script fails if the netlist uses a sequential cell that has no model there. Flops and
+macro contents start random (``--x-initial unique``, ``+verilator+rand+reset+2``), as in
+the RTL tests.
+
+The RTL testbench watches the unit channels inside the block and binds cover points and
+macro fault hooks into it. A netlist has none of those signals, so the gate build leaves
+out the bound modules (``u_tb_chan_mon``, ``u_tb_table_mon``, ``u_tb_ram_hook`` and
+``u_tb_cover``) and compiles only the named tests with the tasks and declarations they
+use, which ``dv/tb/bmb_tb_gate_tests.py`` takes from ``dv/tests/top/bmb_top_tests.svh``. A
+test that reaches into the design is refused. Without a scan channel, the scoreboard takes
+each half's histogram from the events that the reference ingress accepted into it, with
+counters that saturate as the design's do, when the half's phase ends. The model's peak
+search then places the windows that the reference ingress and the fine estimator model
+use. Every record is judged against the model when it reaches the ring. A design that
+loses an event or places a window elsewhere is seen through other records, other
+``REJ_FINE`` and ``LOSS`` values, or not at all if the difference never reaches a record
+(for example an ambient estimate one step off).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Check of ``test-top-smoke``
+     - RTL
+     - Netlist
+   * - Every record in the ring equal to the reference model, pixel order within a frame,
+       one timestamp per frame and its value against the cycle count, no cause set,
+       degraded flag of the frame with the lost marker
+     - yes
+     - yes, on the histograms taken from the events
+   * - Ring slot addresses, record check code (testbench CRC-8 and the model), one record
+       per pixel of each finished frame
+     - yes
+     - yes
+   * - ``RING_WPTR`` against the OKAY responses while running and at the end,
+       ``RING_SENT``, the three ``RING_DROP_*`` counters against the records not in the
+       ring
+     - yes
+     - yes, no record may be missing
+   * - ``ACCEPTED``, ``DROPPED`` and every ``REJ_*`` counter against the reference ingress
+     - yes
+     - yes
+   * - ``LOSS`` of every pixel equal to its clips plus its drops, no drop
+     - yes
+     - yes, clips of the histograms taken from the events
+   * - ``SHOTS_LOST`` and ``DEGRADED_FRAMES`` after one lost marker
+     - yes
+     - yes
+   * - AXI4 and APB4 protocol checks, outputs idle while ``rst_ni`` is low, the waits for
+       ``STATUS.CLEARED`` and ``STATUS.IDLE``, the cycle watchdog
+     - yes
+     - yes
+   * - Scan channel: word order, last flag, each word's clip count, accepted events equal
+       counts plus clips plus drops per pixel and half, clip reports
+     - yes
+     - no
+   * - Every context entry equal to the model's peak search
+     - yes
+     - no
+   * - Every record at the estimator output, before the ring
+     - yes
+     - no
+   * - Design assertions, cover points and the ``COVER`` counts of the internal channels
+     - yes
+     - no, synthesis removes the assertions
+
+Reset of the netlist
+~~~~~~~~~~~~~~~~~~~~
+
+``make gate-reset-top`` uses the check of a laid-out unit (Layout document, Gate-level reset
+check) on the whole block, with the two SRAM models added. Icarus starts every flop at X,
+and the testbench sets every word of the 27 macro models to X one step after time 0, since
+the models fill their arrays with random words. Every input except the clock and the reset
+is held at zero. After two cycles with ``rst_ni`` high, at least one of the six control
+outputs below must still be X, so the check is shown to be able to fail. Then ``rst_ni`` is
+held low for four cycles and released between edges, and four cycles later each control
+output must be known. The other outputs are only reported. Note that a macro model gives
+random known words in a cycle without a read, so X from the arrays reaches the logic only
+through a read.
+
+Results
+~~~~~~~
+
+``make gate-sim-rtl`` passes ``test-top-smoke`` with the gate build of the testbench on the
+RTL of this release: 376,379 cycles, 384 records in the ring, every one equal to the model,
+15,715 accepted events, no drop and no clip. The compile took 215 s and the run 47 s on a
+shared eight-core machine (three compile jobs). So the histograms taken from the events
+give the same records as the scanned ones, and the port checks hold without the monitors.
+
+``make gate-sim`` and ``make gate-reset-top`` have not been run on a netlist of the whole
+block yet, so there are no figures of the netlist here. Both have been run only far enough
+to see them fail without a netlist.
+
 What is not covered
 -------------------
 
