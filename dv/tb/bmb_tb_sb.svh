@@ -547,8 +547,8 @@ class bmb_tb_sb;
 `ifdef BMB_GATE
   // A gate-level run has no scan channel, so each half is taken from the events the reference
   // ingress accepted into it, with counters that saturate as the design's do, and the peak
-  // search of the model places the windows. The half must hold every accepted event, so a
-  // design that drops one gives other records or another LOSS than the model.
+  // search of the model places the windows. An event the design loses without counting it
+  // shows up only where it changes a record.
   function void model_scan(int half);
     int unsigned counter_max = (1 << cfg.CounterBits) - 1;
     for (int pixel = 0; pixel < int'(cfg.Pixels); pixel++) begin
