@@ -443,9 +443,14 @@ RTL of this release: 376,379 cycles, 384 records in the ring, every one equal to
 shared eight-core machine (three compile jobs). So the histograms taken from the events
 give the same records as the scanned ones, and the port checks hold without the monitors.
 
-``make gate-sim`` and ``make gate-reset-top`` have not been run on a netlist of the whole
-block yet, so there are no figures of the netlist here. Both have been run only far enough
-to see them fail without a netlist.
+``make gate-reset-top`` passes on the netlist of ``make synth`` of this release (362,549
+cells, 24 ``fakeram7_2048x39`` and 3 ``fakeram7_128x64``, 45,463 flops of which 21,506 have
+an asynchronous reset). All six control outputs are X before reset, 11 of the 19 outputs in
+all, and every one of the 19 outputs is known four cycles after reset, the AXI4 address and
+data and ``prdata_o`` included. The compile in Icarus took 184 s and the run 126 s.
+
+``make gate-sim`` has not been run on the netlist, so the table above has no netlist figures
+yet. It has only been seen to fail without a netlist.
 
 What is not covered
 -------------------
