@@ -449,8 +449,8 @@ an asynchronous reset). All six control outputs are X before reset, 11 of the 19
 all, and every one of the 19 outputs is known four cycles after reset, the AXI4 address and
 data and ``prdata_o`` included. The compile in Icarus took 184 s and the run 126 s.
 
-``make gate-sim`` has not been run on the netlist, so the table above has no netlist figures
-yet. It has only been seen to fail without a netlist.
+``make gate-sim`` has not been run on the netlist, so no test has yet passed at gate level.
+It has only been seen to fail without a netlist.
 
 What is not covered
 -------------------
