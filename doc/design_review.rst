@@ -6,7 +6,10 @@ and the plan. They worked concrete cases through it and reported the faults they
 show. A second reading of the plan against the requirements found six more cases (R11 to
 R16). Building the integrity layer and the last-good table changed the architecture again,
 and the cases that forced those changes are R17 to R23. Bounding the self-test's steps
-raised two more, R24 and R25. Each row gives the failing case, its severity, the fix now in
+raised two more, R24 and R25. The maintenance slot, the record sources that wait for the
+result store, the trusted-only loss count and the fine window geometry were then reviewed in
+the same way, by a reviewer who had only the requirements and the specification, and its
+faults are R26 to R32. Each row gives the failing case, its severity, the fix now in
 the design (or the reason for none) and the test that covers it. A test named here has been run on the
 current design. A row whose test does not exist yet says so.
 
@@ -177,10 +180,12 @@ current design. A row whose test does not exist yet says so.
        re-enabling the ring waits for the outstanding bursts too, so the ring stays dead.
      - major
      - A response watchdog (``WATCHDOG`` cycles after the burst's last W beat) halts the
-       ring with cause timeout, logs the burst's address and forgets the outstanding bursts.
-       Late responses are counted as owed and ignored.
+       ring with cause timeout and logs the burst's address. The re-arm after the next enable
+       waits for that response (R29), so a late response lets the ring start again, and one
+       that never comes keeps it re-arming until reset, with ``STATUS.RING_REARM`` set and
+       every record dropped and counted. No response is ever taken for another burst's.
      - ``make test-result`` and ``make test-top-ring_errors`` (a withheld response halts the
-       ring, re-arming works and later frames arrive), both pass
+       ring, re-arming works once it comes and later frames arrive), both pass
    * - R20
      - A frame aborts while the fine estimator still works on the frame before it, and a
        second abort follows before the first aborted frame's records are out. There is
@@ -241,3 +246,93 @@ current design. A row whose test does not exist yet says so.
      - ``make test-top-selftest_timeout``, passes: a self-test started while PENDING was set
        passes in full after the release, and a later host maintenance request reads back its
        own data
+   * - R26
+     - The host writes a histogram word through ``MAINT`` while frames run. Every row of
+       every bank is a live histogram word in every build, so the pattern lands in a pixel's
+       histogram under a valid code. Pixel 0 then gets a range 1.1 m short with cause NONE,
+       and ``LOSS`` gains clips that never happened.
+     - critical
+     - A ``MAINT_CTRL`` write with GO and WRITE set is refused with ``PSLVERR`` while
+       ``STATUS.IDLE`` is low or ``CTRL.ENABLE`` is set (Registers document, Maintenance).
+       Reads stay allowed while frames run.
+     - ``make test-top-maint_write_busy`` (writes to bank 0 rows 0 and 1,024 in every phase,
+       every record exact) and ``make test-top-maint_stream`` (writes on the idle block)
+   * - R27
+     - A maintenance request meets a running clear, for example a GO in the first cycle after
+       reset during the power-up clear. The Accumulator document bounds every answer to 24
+       cycles, while the Registers document had the request wait behind the clear for up to
+       2,049 cycles, so a testbench cannot tell which to expect.
+     - major
+     - One rule, in both documents: the maintenance slot ranks above a clear write, so the
+       24-cycle and 26-cycle bounds hold during a clear, and each access makes the clear one
+       cycle longer in its bank.
+     - ``make test-accum`` (maintenance during clears of each half, every grant in the first
+       slot, the clear's length and result exact, idle-port latency exact), which also kills
+       M0034
+   * - R28
+     - The ring writer sent a burst's W beats only after its AW handshake. AXI4 lets a slave
+       wait for WVALID before it raises AWREADY, so such a slave and the block deadlock, the
+       response watchdog never starts and every later record is dropped.
+     - critical
+     - A closed burst's W beats are offered from the cycle after its AW is offered, in AW
+       order and never withdrawn (Result store document, Bursts). The response watchdog counts
+       from the later of the AW handshake and the last W beat.
+     - ``make test-top-axi_wfirst`` (a slave that waits for W before AWREADY, one that waits
+       for AW before WREADY, and both), ``make test-result`` and the ring proof
+       (``make formal``)
+   * - R29
+     - A burst's response never comes, or comes after a re-arm. The writer took the next
+       responses up to a count of owed ones as the forgotten bursts', so one lost response
+       left every later ring one response behind, and an SLVERR could be charged to the wrong
+       burst while ``RING_WPTR`` moved over a slot the slave refused. Clearing ``ENABLE`` during
+       the re-arm wait also let an old OKAY move the new ring's ``RING_WPTR``. The owed count
+       could wrap after 32 re-arms.
+     - critical
+     - After an enable the writer waits until every burst it has issued has its response,
+       timed-out bursts included, whatever ``ENABLE`` does meanwhile, and responses during the
+       wait move nothing (Result store document, Disabling and enabling). The owed count is
+       gone. ``STATUS.RING_REARM`` shows the wait.
+     - ``make test-top-ring_rearm_disable``, ``make test-top-ring_errors``, ``make test-result``
+       (a response withheld through two re-arms, SLVERRs during and after a re-arm) and the
+       ring proof without its former assumption on ``ENABLE`` (``make formal``)
+   * - R30
+     - A scan stopped at a deadline or an abort sends no clip reports, so the clips of the
+       words it drops never reach ``LOSS``, and the per-pixel invariant fails for that pixel.
+       Under a slow interconnect a fine job can start with its deadline due and be stopped at
+       once.
+     - critical
+     - Not fixed in the RTL. The Interface document (Events) lists a readout cut short by a
+       deadline or an abort beside the ECC exception: that pixel's record of the frame has
+       cause deadline or sequence, and ``LOSS`` leaves out the clips of the words the stopped
+       scan dropped. The known-issues list carries it.
+     - ``make test-top-turnaround_late`` and ``make test-top-awready_late`` take the events of
+       a stopped readout out of the invariant. No test checks the clips of a stopped readout.
+   * - R31
+     - After a processing deadline the gap can hold two jobs for the scan engine, a fine job
+       whose scan is stopped at once and the peak search of the frame that just ended. A
+       stopped scan wound down at delivery speed (8,198 cycles), so the turnaround could reach
+       about 16,560 cycles, over the 16,384 target.
+     - major
+     - A job takes the scan engine only once its half is drained and its consumer is free,
+       and the older job goes first only when both are ready in the same cycle (Sequencer
+       document). A stopped scan drops whole groups of eight words once they are in, so it
+       clears its half in 2,564 cycles in the default build (Accumulator document, Scan).
+     - ``make test-top-turnaround_late`` (``TURNAROUND`` after both gaps against 16,384) and
+       ``make test-accum`` (a scan stopped at its first word and in mid-pixel)
+   * - R32
+     - ``LOSS`` is a saturating 24-bit count per pixel that only reset clears. The one-bin
+       stream of the throughput target clips about 3.6 million increments a frame, so a pixel
+       saturates in its fifth frame and later losses go uncounted.
+     - minor
+     - None in the RTL. The Ingress document states the saturation, and the known-issues list
+       carries it. The host must read ``LOSS`` often enough and keep its own differences.
+     - No test runs five frames of full-length saturation
+
+The same review worked these cases through and found no fault in them: the maintenance
+slot's guard phases and its 24-cycle bound from take to answer, GO to DONE within 26 cycles,
+the maintenance timeout with TIMEOUT and PENDING, the chain of waits from the fine
+estimator to the AXI channels (apart from R28), the ``Cfg.Pixels + 2`` bound after a
+processing deadline, the rule that ``LOSS`` counts only trusted values (a double-bit word, a
+scan error and a stuck address bit), the window bases of the three builds and the 1/64-tick
+resolution of the small build. It did not measure the bank queue with back-to-back host
+maintenance reads to one bank.

@@ -163,20 +163,23 @@ smaller and larger than a 4 KB page are both covered.
      - ``RING_WPTR`` reads 0 in the cycle ENABLE rises. Otherwise it changes only in the cycle
        after a response to a burst of the armed ring came back OKAY, and then from that
        burst's first slot to the slot after its last beat. Once a response of the armed ring
-       has left it in place (an error, or a burst forgotten after a timeout), it does not
-       move again until ENABLE rises.
+       has left it in place (an error, or a burst that timed out), it does not move again
+       until ENABLE rises.
    * - 4 KB page and ring end
      - While ``AWVALID`` is high, the burst lies in one 4 KB page and inside the ring
        (``RING_BASE`` and ``RING_SIZE`` as taken when the ring was armed), AWLEN is at most
        15, and each accepted AW starts at the slot after the previous burst of its ring.
    * - Beat counts
-     - ``WVALID`` is high only while an accepted AW still has W beats to send. The beats of
-       each burst are AWLEN + 1, and WLAST is set on the last of them and on no other.
+     - ``WVALID`` is high only while an offered AW still has W beats to send, so W may run
+       ahead of the AW handshake by the burst whose AW is on offer. The beats of each burst
+       are AWLEN + 1, and WLAST is set on the last of them and on no other.
    * - Outstanding bursts
      - Bursts between AW and B, counting an AW that is offered but not yet taken, are at most
-       four plus the responses still owed to bursts forgotten after a timeout. Until
-       ``WATCHDOG`` has been nonzero, no burst can be forgotten, and the plain count is at
-       most four.
+       four.
+   * - Earlier rings
+     - A response to a burst issued before the last rising edge of ENABLE moves neither
+       ``RING_WPTR`` nor ``RING_SENT``, also when ENABLE falls and rises again before the ring
+       is armed, and nothing halts while such bursts are open.
 
 The harness keeps its own record of the bursts as the slave sees them: the first slot and
 AWLEN of each accepted AW, whether the armed ring issued it, and the W beats of the oldest
@@ -212,19 +215,16 @@ WREADY, BRESP, the records and their stale marks, the timestamp, the sweep marks
        AW order. BVALID, BRESP and BID hold until BREADY.
    * - Slave capacity
      - The slave takes at most eight bursts ahead of their responses. This bounds the
-       harness's table of bursts. The writer itself never has more than four outstanding,
-       so the bound only limits how many forgotten bursts can still be waiting.
-   * - Re-arm
-     - ENABLE stays set while the writer waits to re-arm after a rising edge. This rule is
-       not in the specification and hides the case described below.
+       harness's table of bursts. The writer itself never has more than four outstanding.
 
 The induction closes with invariants that tie the writer's descriptor pointers to the
-harness's counts of AW, WLAST and B handshakes and to the responses still owed, the
+harness's counts of AW, WLAST and B handshakes, the
 descriptors to the AWLEN of the pending bursts, the slot of the next AW to the allocation
 pointer and the open burst, and the write pointer to the first slot of the oldest burst of
 the armed ring. A cover task shows that each property is reached: a pointer move, a
-16-beat burst, four bursts outstanding, a late response to a forgotten burst and a pointer
-held after an error.
+16-beat burst, four bursts outstanding, a response in the cycle of a timeout, a W beat
+ahead of its AW handshake, an OKAY of an earlier ring while ENABLE is low in the re-arm wait
+and a pointer held after an error.
 
 .. list-table::
    :header-rows: 1
@@ -238,12 +238,12 @@ held after an error.
      - Run time
    * - ``bmb_result_ring``
      - 4 pixels, 23-bit record, ring of 16 to 2^20 records, slave capacity 8 bursts
-     - 4, with 5 covers
+     - 5, with 7 covers
      - prove (k-induction), cover
      - 4, cover 24
-     - 324 s prove, 180 s cover
+     - 221 s prove, 102 s cover
 
-The same four properties sit at the end of ``bmb_result_ring`` as concurrent assertions,
+The same properties sit at the end of ``bmb_result_ring`` as concurrent assertions,
 with the burst record kept by counters in that block, so every simulation of the result
 store checks them too. The run times were taken with ``make formal FORMAL_NAMES="ring
 ring_cover" NPROC=2`` on a shared machine at a load average of about 40 on eight cores.
@@ -251,15 +251,14 @@ ring_cover" NPROC=2`` on a shared machine at a load average of about 40 on eight
 Disable during the re-arm wait
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Without the re-arm rule the write pointer property fails. Bounded model checking finds the
-case in nine cycles: a burst of the previous ring is still waiting for its response when
-ENABLE rises, ENABLE is cleared again before the writer has armed, and the OKAY response
-then arrives. Clearing ENABLE ends the re-arm wait, so the response is counted and
-``RING_WPTR`` moves from 0 by the burst's length, although no record of the new ring has
-been written. :doc:`result_store` (Disabling and enabling) says that responses during the
-wait move neither ``RING_WPTR`` nor the halt, but not what happens when the wait is cut
-short. Until that is decided, a host should not clear ENABLE before ``RING_WPTR`` could
-have moved in the new ring.
+An earlier version of the writer ended the re-arm wait when ENABLE was cleared, and the
+proof then held only under an assumption that ENABLE stays set through the wait. With the
+assumption taken out, bounded model checking found the case in nine cycles: a burst of the
+previous ring still waits for its response when ENABLE rises, ENABLE is cleared again, and
+the OKAY response then moves ``RING_WPTR`` from 0 by the burst's length. The writer now
+waits for every burst issued before the enable whatever ENABLE does (:doc:`result_store`,
+Disabling and enabling), the assumption is gone, and the earlier-ring property above is
+proved. Put back into a copy of the writer, the old behaviour fails that property at step 9.
 
 Deliberate faults
 ~~~~~~~~~~~~~~~~~
@@ -286,13 +285,21 @@ are not part of the product or of ``make formal``.
        ``aw_load``)
      - FAIL at step 12 on the invariant of closed bursts against the response pointer, and at
        step 13 on the outstanding bursts property without the invariants
-   * - Every response is taken as tracked, the count of responses owed to forgotten bursts
-       is ignored (``b_late`` 0, ``b_tracked`` on every response)
-     - FAIL at step 10 on the invariants of the owed responses
    * - Bursts of 16 records regardless of the 16-slot group (``group_end`` on the sixteenth
        record of the burst), so a burst can cross a 4 KB page or the ring's end
      - not decided: bounded model checking ran past 1,200 s before reaching the step of the
        first crossing
+
+Record check code
+-----------------
+
+``bmb_pkg::record_check`` computes each check bit as the parity of the record body under a
+constant mask, and the masks are derived at elaboration from the CRC-8 of :doc:`interface`
+(Records). ``dv/formal/record_check`` proves that this equals the bit-serial CRC
+for every 120-bit body. The harness instantiates both forms side by side and asserts that
+they agree. ABC first collapses the miter to its BDD, and ``sat -prove`` then closes it in a
+few seconds, where ``sat -prove`` on the plain miter had not finished after ten minutes. With
+one mask bit flipped in a copy, the proof fails with a counterexample.
 
 Histogram bank
 --------------

@@ -1025,6 +1025,16 @@ Where requests meet
    * - ``RING_CTRL.ENABLE`` cleared with bursts outstanding
      - The outstanding bursts complete and their responses are counted. Records arriving
        afterwards are dropped and counted in ``RING_DROP_FULL``.
+   * - ``RING_CTRL.ENABLE`` cleared and set again while the ring writer waits to re-arm
+     - The wait goes on until every burst issued before it has its response, and those
+       responses move neither ``RING_WPTR`` nor ``RING_SENT`` (:doc:`result_store`,
+       Disabling and enabling).
+   * - Maintenance read against accumulation, a scan or a clear of the same row
+     - The read returns the word before or after the other access, never a mix, and changes
+       nothing. It is answered within 24 cycles of being taken.
+   * - Maintenance write (``MAINT_CTRL`` GO and WRITE) while frames run or ``CTRL.ENABLE`` is
+       set
+     - Refused with PSLVERR and no effect (:doc:`registers`, Maintenance).
    * - Register write to an idle-only register while a frame runs
      - Refused with PSLVERR and no effect.
    * - Table read (APB word 0), wrap sweep and table update on the table port
