@@ -1,7 +1,7 @@
 Layout
 ======
 
-The whole block synthesizes to about 315,000 cells and 24 SRAM macros, which is more than one
+The whole block synthesizes to about 362,000 cells and 27 SRAM macros, which is more than one
 run of the OpenROAD flow can place and route on our machines. We therefore lay out the block
 one unit at a time. Each unit (``bmb_regs``, ``bmb_peak`` and so on) is the top of its own
 flow run, from synthesis through detailed routing, with the same flow configuration and the
@@ -60,7 +60,15 @@ Units as flow tops
 ------------------
 
 Every unit takes its configuration struct and type parameters with the defaults of the
-default build, so each can be the flow's top as it stands and no wrapper is needed. Its
+default build, so each can be the flow's top as it stands and no wrapper is needed. A unit
+of more than 40,000 cells in ``make synth`` is laid out at the small build instead
+(``bmb_ingress``, ``bmb_fine``, ``bmb_result`` and ``bmb_regs``, listed in
+``BMB_SMALL_UNITS`` of ``syn/config.mk``), which the flow passes to the top as
+``Cfg = bmb_pkg::CfgSmall`` through ``VERILOG_TOP_PARAMS``. The accumulator (about 87,000
+cells and 24 macros) is laid out as one of its eight banks, ``bmb_accum_bank`` with its three
+``fakeram7_2048x39`` macros, at the default build. The macros are 170 µm tall, so the bank's
+core is 1.25 times as tall as it is wide (``CORE_ASPECT_RATIO``); with a square core of 40%
+utilization the macro placer found no room for them. Its
 struct ports become flat bit vectors in the netlist (``ctrl_o[3363:0]`` of ``bmb_regs``, for
 example). Units exchange whole register and status structs, so they have thousands of port
 bits, and ``bmb_regs`` has 4,541 pins. At the default spacing of two tracks these do not
@@ -192,14 +200,10 @@ removal, and flops that feed themselves.
 The sequencer
 ~~~~~~~~~~~~~
 
-Measured with ``make pnr UNIT=bmb_seq`` on the sequencer of this release, after its frame
-and job logic moved into ``bmb_seq_frame`` and ``bmb_seq_jobs``. Three runs on the
-sequencer before that move came first. At 25% utilization the pin placer stopped, because
-the unit now has 5,467 pins and the die edge held 4,596. At 15% every net routed, but two
-M5 spacing violations were left between ``clk_i`` and its neighbours on the die edge, as in
-the previous release. With the clock pin placed first and kept clear of the others
-(``syn/pnr_pins.tcl``), that layout was clean (worst setup +447.8 ps and hold +22.2 ps at
-the slow corner), and so is the layout below, whose ports are the same.
+Measured with ``make pnr UNIT=bmb_seq NUM_CORES=3`` on the sequencer of this release, on a
+machine shared with other builds at a load average of 15 to 45, so the wall time is only a
+guide. The clock pin is placed first and kept clear of the other pins (``syn/pnr_pins.tcl``)
+and the die is sized by the pins, as described under Flow settings.
 
 .. list-table::
    :header-rows: 1
@@ -209,53 +213,55 @@ the slow corner), and so is the layout below, whose ports are the same.
      - ``bmb_seq``
      - Unit
    * - Unrouted signal nets
-     - 0 of 6,638
+     - 0 of 6,441
      -
    * - Violations after detailed routing
      - 0
      -
    * - Worst setup slack, slow corner (WC)
-     - 446.0
+     - 485.8
      - ps
    * - Worst hold slack, slow corner (WC)
-     - 17.1
+     - 28.4
      - ps
    * - Worst setup slack, fast corner (BC)
-     - 1,077.3
+     - 1,081.5
      - ps
    * - Worst hold slack, fast corner (BC)
-     - 18.8
+     - 17.6
      - ps
    * - Total negative slack, both checks, both corners
      - 0.0
      - ps
    * - Endpoints
-     - 1,844
+     - 1,849
      -
    * - Standard cells after routing (without fill, decap and tap cells)
-     - 6,515
+     - 6,315
      -
    * - Standard cell area after routing
-     - 842.5
+     - 820.7
      - µm²
    * - Core
-     - 71.5 × 71.3 (16.5% used)
+     - 70.6 × 70.5 (16.5% used)
      - µm
    * - Pins with a minimum and a maximum delay
-     - 5,467 of 5,467 (``clk_i`` aside)
+     - 5,468 of 5,468 (``clk_i`` aside)
      -
    * - Wall time of the flow
-     - 26 min
+     - 1 h 51 min
      -
 
-The worst setup paths run from the shot count input ``shot_i`` into the frame bounds of
-``bmb_seq_frame``. The worst hold paths are reset removal and output flops driving their
-ports directly.
+The worst setup paths run from the shot count input ``shot_i`` into the frame count of
+``bmb_seq_frame``. The worst hold paths are shot inputs into the frame bounds and output
+flops driving their ports directly.
 
 The peak search
 ~~~~~~~~~~~~~~~
 
-Measured with ``make pnr UNIT=bmb_peak`` on the peak search of this release, with
+Measured with ``make pnr UNIT=bmb_peak`` on the peak search of the previous release, before
+its window bases were changed for windows of two coarse bins (``bmb_peak_finish``, 12 lines).
+The peak search of this release has not been laid out. The run was made with
 ``NUM_CORES=2`` on a machine shared with other builds, so the wall time is only a guide.
 Detailed routing started from 4,015 violations and ended with none.
 

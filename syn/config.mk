@@ -49,6 +49,10 @@ ifneq ($(filter $(BMB_UNIT),$(BMB_SMALL_UNITS)),)
 export VERILOG_TOP_PARAMS = Cfg bmb_pkg::CfgSmall
 endif
 
+# The bank's three macros are 170 um tall, so its core is taller than wide
+BMB_ASPECT_bmb_accum_bank = 1.25
+export CORE_ASPECT_RATIO ?= $(or $(BMB_ASPECT_$(BMB_UNIT)),1)
+
 # A small unit is sized by its pins rather than its cells
 BMB_UTILIZATION_bmb_seq = 15
 export CORE_UTILIZATION ?= $(or $(BMB_UTILIZATION_$(BMB_UNIT)),40)
