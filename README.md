@@ -37,7 +37,9 @@ interrupt queue sit behind a 32-bit APB4 slave.
   clip count per word, a read-modify-write pipeline per bank with forwarding, in-flight
   merge and write-back hold, and a scan that delivers and clears a half at one word per
   cycle. The scan and the maintenance port each own one slot in every 16 cycles of every
-  bank, so a maintenance access is answered within 24 cycles under any traffic.
+  bank, so a maintenance read is answered within 24 cycles under any traffic, a running
+  clear included. Maintenance writes are taken only on an idle, disabled block, because
+  every histogram row is live while frames run.
 - SECDED per macro column, with the physical address folded into the code, so a stuck
   address bit in any macro is reported as an address error.
 - Coarse peak search: ambient estimate, four-tap matched filter, Poisson threshold of mean
@@ -52,7 +54,10 @@ interrupt queue sit behind a 32-bit APB4 slave.
   until the run's processing deadline.
 - A record age check at commit against a 14-bit maximum age per pixel, so no record leaves
   older than its limit, and a ring that halts on SLVERR, DECERR or a response that never
-  comes, with the burst's address and the cause logged, until the host re-arms it.
+  comes, with the burst's address and the cause logged, until the host re-arms it. W beats
+  are offered with their AW, so a slave may wait for either channel. A re-armed ring waits
+  for the response of every earlier burst (`STATUS.RING_REARM`), so no response is ever taken
+  for a burst of another ring.
 - A last-good table of each pixel's newest good record in SRAM, every macro column under
   SECDED with the pixel index folded in, read over APB through a snapshot tagged with the
   pixel. Stale, corrupt, empty and mismatched reads return error words that no data word
@@ -75,7 +80,8 @@ interrupt queue sit behind a 32-bit APB4 slave.
   request has the same bound and ends with `MAINT_STATUS.TIMEOUT` and a WATCHDOG event.
 - A C register header (`sw/bmb_tcspc_regs.h`), checked against the RTL by a test that reads
   every register at the header's addresses.
-- Builds: default (128 pixels, 256 coarse bins, 128 fine bins of 1 tick, 12-bit counters),
+- Builds, each reported in `BUILD` with its fine bin width and with its own `FINE_SCALE`
+  reset value: default (128 pixels, 256 coarse bins, 128 fine bins of 1 tick, 12-bit counters),
   small (32, 128, 64 of 4 ticks, 10) and wide (128, 256, 128 of 1 tick, 14). In every build
   a fine window spans two coarse bins and is centred on its coarse bin.
 
@@ -125,6 +131,9 @@ need eqy and SymbiYosys.
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 450 MHz (outside CI) |
 | `make pnr` | layout of each unit through routing, checked at the slow and the fast corner (`UNIT=<module>` for one, outside CI) |
 | `make gate-reset` | the routed netlist of a laid-out unit in Icarus from all-X state through reset (outside CI) |
+| `make gate-sim` | the netlist of `make synth` runs `test-top-smoke` in Verilator with the ASAP7 cell models and the testbench's SRAM models (`make gate-sim-rtl`: the same gate testbench on the RTL; outside CI) |
+| `make gate-reset-top` | the netlist of `make synth` in Icarus from all-X state through reset, every control output known afterwards (outside CI) |
+| `make check-result-copies` | Yosys synthesis of the result store alone, failing unless every copy of the wrap sweep's time register is kept (outside CI) |
 
 ## Measured results
 
@@ -175,17 +184,26 @@ decision (see the fine estimator's Testbench files section). The range must stil
   counted, so the per-pixel invariant holds (675,991 of 900,000 dropped in
   `make test-top-throughput`, 675,096 and 675,992 in the small and wide builds). Lifting it
   would need a private one-read-one-write copy per lane, four times the SRAM.
-- `make synth` was last run before the accumulator bank's SECDED logic and the sequencer's
-  frame and job logic moved into modules of their own, and before the self-test step bound
-  and the table check-code counter of this release. Its +56.8 ps margin is thin for the
-  wire delay placement will add: the wrap sweep's time register in the result store drives
-  42 loads on one net without buffers before placement. `make synth` is synthesis and
-  static timing before placement, with an ideal clock and no wire parasitics, at the slow
-  corner only.
-- The record check code (`bmb_pkg::record_check`) maps to a long serial XOR chain in some
-  synthesis runs. A timing estimate of the result store alone gave it +57 ps, which
-  `make synth` of the whole block did not show. It could be written as XOR reductions over
-  constant masks.
+- A histogram readout cut short by a deadline or an abort sends no clip reports, so `LOSS`
+  leaves out the clips of the words the stopped scan dropped (Interface document, Events;
+  design review R30). The pixel's record of that frame has cause deadline or sequence. No
+  test checks the clips of a stopped readout.
+- `LOSS` is a saturating 24-bit count per pixel that only reset clears. The one-bin stream
+  of the throughput target clips about 3.6 million increments a frame, so such a pixel
+  saturates in its fifth frame (design review R32). The host must read it often enough.
+- A write response that never comes halts the ring with cause timeout, and the ring then
+  waits for that response at every re-arm (`STATUS.RING_REARM`), so only a reset of the
+  block and the interconnect brings it back. Records meanwhile are dropped and counted.
+- With a `WATCHDOG` limit shorter than an interconnect stall, a pixel whose record only
+  waits for the record queue counts as making no progress and is given up with a watchdog
+  record (Fine estimator document, Watchdog).
+- Timing before placement (`make synth`): MARGIN_PLACEHOLDER
+- Layout (`make pnr`, unit by unit, see the Layout document): only `bmb_seq` has a clean
+  layout of this release. `bmb_peak` and `bmb_regs` have clean layouts of earlier releases.
+  The accumulator bank's run was stopped in detailed routing after 68 minutes with 1,406
+  violations left, INGRESS_PLACEHOLDER, and `bmb_fine`, `bmb_result` and `bmb_regs` at the
+  small build were not run. The block has not been assembled from units.
+- GATE_PLACEHOLDER
 - The histogram bank's word properties, that a scan read sees every increment of its row
   and that counters plus clip count equal the increments pushed, are not proved. k-induction
   stays at step 2 past 300 s and bounded checking from reset reaches step 5 of the 41 that
@@ -196,10 +214,6 @@ decision (see the fine estimator's Testbench files section). The range must stil
   accumulator.
 - The bank proofs use the bitwuzla solver. `.ci/run` installs nothing for it and relies on
   the copy that comes with the tools; a machine without it fails `make formal`.
-- Clearing `ENABLE` again while the ring writer waits to re-arm lets an OKAY response of a
-  burst of the previous ring move `RING_WPTR` of the new ring, although none of its records
-  has been written. The ring proof found it, and it assumes `ENABLE` stays set through that
-  wait. The Result store document does not say what a cut-short wait does.
 - Two deliberate faults of the proofs were not shown to fail: a burst that ignores its
   16-slot group (bounded model checking past 1,200 s without reaching the crossing) and a
   LOST bit not set at a full interrupt queue (only the induction step fails, because 16
@@ -207,14 +221,8 @@ decision (see the fine estimator's Testbench files section). The range must stil
 - The cover point `cover_sweep_queued_record` (a wrap sweep marking a record that waits in
   the result store) is hit by no test, because no test holds a record there for a quarter
   wrap. `make coverage` lists it in `COVERAGE_KNOWN_MISSED`.
-- Layout (`make pnr`, unit by unit, see the Layout document): `bmb_seq` and `bmb_peak` of this release and `bmb_regs` as it stood two releases ago have a clean layout, and no other unit has been laid out. The block has
-  not been assembled from units, and no functional test runs on a gate-level netlist;
-  `make gate-reset` only checks that a laid-out unit's outputs are known after reset.
-- The ingress is large (about 88,000 cells), mostly the window table with four read ports
-  and the loss counters with three update ports.
-- The ring response watchdog forgets timed-out bursts and keeps a 7-bit count of the
-  responses still owed. If such a response never comes, the response of a later burst is
-  taken for it.
+- The ingress is large (about 87,000 cells in `make synth`), mostly the window table with
+  four read ports and the loss counters with three update ports.
 - Reads that wait for another unit (LOSS, CONTEXT, `LG` word 0) and writes to idle-only
   registers end a cycle after their answer or check, because every APB output comes from a
   flop (Registers document, Bus behaviour). The tests check the values and PSLVERR of these
@@ -227,48 +235,22 @@ decision (see the fine estimator's Testbench files section). The range must stil
   power-up state among the 128 extra seeds of `make test-top-reset_first`.
 - Some outcomes are left open by the specification and not judged by the tests: which
   `INJECT` value applies when one is changed while an arm is pending, an ARM write that lands
-  after the altered write but before the report, `INJECT_CTRL.SLICE` 3, and the degraded
-  flag of a frame degraded only by shots lost before its re-grid (Verification document,
-  Not covered).
+  after the altered write but before the report, `INJECT_CTRL.SLICE` 3, the degraded flag of
+  a frame degraded only by shots lost before its re-grid, whether a maintenance request
+  first seen in phases 5 to 8 takes that slot or the next, and the order in which the clear
+  engine visits rows (Verification document, Not covered).
 - `make test-top-maint_timeout` reaches the case of a request still open at the
   accumulator by forcing `maint_ready` low between the units, which a working accumulator
   never does, so it turns the design's assertions off for that part. The late host answer
   itself is never driven, and the expiry is checked within three cycles of the edge that
   the Registers document gives.
-- No top-level test holds AWREADY low past a run's processing deadline, so the path that
-  marks records late and drops them at a full record queue is checked only by the fine
-  estimator's and the result store's unit tests.
-- With a `WATCHDOG` limit shorter than an interconnect stall, a pixel whose record only
-  waits for the record queue counts as making no progress and is given up with a watchdog
-  record (Fine estimator document, Watchdog).
-- `FINE_SCALE` resets to 3,072, which suits the 1-tick fine bins of the default and wide
-  builds. The small build needs 6,144, and the `BUILD` register does not report the fine
-  bin width, so the host must know its build.
-- Maintenance writes are accepted while frames run. A write into a half that is being
-  accumulated or scanned changes the histogram under the block, and a maintenance access
-  may meet a scan read of the same row in flight, so software keeps to rows it owns while
-  frames run (Registers document, Maintenance). No test writes into a scanned half.
-- `make test-top-small-model` now compares 108 single-target pixels against its minimum of
-  100 (166 before the fine windows of the small build were widened), so another seed could
-  fall below the minimum.
+- `make test-top-small-model` compares 108 single-target pixels against its minimum of 100,
+  so another seed could fall below the minimum.
 - `make test-top-host_inject` no longer checks that a host `LG_INJECT` is held back while
   `SELFTEST_STATUS.PENDING` is set, because the self-test timeout no longer leaves a long
   PENDING. The late-write case of `make test-top-selftest_timeout` relies on the self-test
   issuing its request three cycles after its wait ends, which the Registers document does
   not state. The test fails if that changes.
-- The scoreboard marks as untrusted only the words spoiled by the injection campaigns.
-  Faults armed by `make test-top-ecc` and by host `INJECT` writes are not marked, so a
-  flipped clip bit there would be expected in `LOSS` (no such case fails today).
-- The maintenance slot, the record sources that wait for the result store and the small
-  build's new fine windows change the architecture, and they have not had an independent
-  design review like the one the plan had (Design review document).
-- `.ci/run` takes about 54 minutes on an eight-core machine (3,261 s), over the half hour.
-  The top-level compiles now take a third of their former CPU time, because the test
-  processes are compiled without optimization (Verification document, Optimization by file
-  class), and the test stage ends after 1,789 s. The mutant rows are now the longest stage:
-  each accumulator row compiles the accumulator's testbench in all three builds (about
-  480 s a row at the lowest priority), and ten of the 39 rows are accumulator rows. The best
-  whole run took 2,898 s, before the six newest rows and tests were added.
-- M0034, in the accumulator bank's maintenance grant, survives `make test-accum` and is
-  listed in `dv/mutants/known_survivors.tsv`: no test sends a maintenance request while a
-  clear runs, and the tests check maintenance latency only against the 24-cycle bound.
+- The design review did not measure the bank queue under back-to-back host maintenance
+  reads to one bank, which take two of every 16 port cycles on top of the scan's two.
+- CI_PLACEHOLDER
