@@ -137,13 +137,8 @@ There are two timing exceptions, both about the reset:
 Results
 -------
 
-Measured with ``make synth`` on the default build, slow corner. The run was made on the RTL
-of this release before the SECDED side of an accumulator bank moved into ``bmb_accum_ecc``
-and the sequencer's frame and job logic into ``bmb_seq_frame`` and ``bmb_seq_jobs``. Those
-moves change no logic at any port of the two units. They were checked with the unit and
-top-level tests, the bank with a Yosys equivalence check of the old and new module in the
-default build, and the sequencer with a bounded Yosys check of 12 cycles from reset, but not
-with a new synthesis run.
+Measured with ``make synth`` on the default build of this release, slow corner. The flow
+took 40 minutes on an eight-core machine shared with a ``.ci/run`` and a layout.
 
 .. list-table::
    :header-rows: 1
@@ -153,19 +148,19 @@ with a new synthesis run.
      - Value
      - Unit
    * - Worst setup slack
-     - 56.8
+     - 221.7
      - ps
    * - Total negative slack
      - 0.0
      - ps
    * - Failing endpoints
-     - 0 of 47,048
+     - 0 of 47,237
      -
    * - Standard cells
-     - 362,484
+     - 359,042
      -
    * - Standard cell area
-     - 46,668.5
+     - 46,513.1
      - µm²
    * - SRAM macros
      - 24 ``fakeram7_2048x39`` and 3 ``fakeram7_128x64``
@@ -174,17 +169,16 @@ with a new synthesis run.
      - 81,524.5
      - µm²
    * - Total area
-     - 128,193.0
+     - 128,037.6
      - µm²
 
-450 MHz is met before placement, at the ports and in every unit. Every output of the block
-now comes from a flop. The register unit registers every read answer, PREADY and PSLVERR,
-so the path from ``paddr_i`` through the table port and the snapshot answer to
-``prdata_o``, which missed by 313.0 ps in the previous run, now ends at ``prdata_q`` (see
-Timing fixes in the RTL). The thinnest margin, 56.8 ps in the result store, runs from the
-wrap sweep's time register to the last-good table's stale marks. Before placement that
-register drives its 42 loads through one net without buffers, and 1.1 ns of the path is
-that net. The worst path into each unit:
+450 MHz is met before placement, at the ports and in every unit, with at least 221 ps to
+spare. Every output of the block comes from a flop. The run before the two timing fixes of
+this release in the result store (the copies of the sweep time and the record check code as
+masked parities, see Timing fixes in the RTL) had 74.9 ps left on a path from the
+sequencer's timestamp through the commit point's age check to the record queue's count,
+84.5 ps on the table's record check and 124.6 ps from the sweep time to a stale mark. Those
+paths now have 363.1 ps or more. The worst path into each unit:
 
 .. list-table::
    :header-rows: 1
@@ -193,35 +187,37 @@ that net. The worst path into each unit:
    * - Unit
      - Slack (ps)
      - Worst path
-   * - ``bmb_result``
-     - 56.8
-     - the sweep time ``u_sweep.ts_o`` to a table stale mark ``u_table.stale_q``
    * - ``bmb_accum``
-     - 235.0
-     - a bank's correct stage into its hold stage (``fix_valid_q`` to ``hold_word_q``)
-   * - ``bmb_regs``
-     - 260.5
-     - ``paddr_i`` to ``pslverr_o``'s flop
+     - 221.7
+     - a bank's address error flag (``u_ecc.fix_address_o``) to the error counters
+       (``stat_o``)
    * - ``bmb_peak``
-     - 332.8
+     - 334.5
      - matched filter taps
-   * - ``bmb_ingress``
-     - 364.6
-     - loss counter update
+   * - ``bmb_result``
+     - 363.1
+     - the sequencer's timestamp through the commit point's age check to the record
+       queue's count
+   * - ``bmb_regs``
+     - 397.5
+     - ``paddr_i`` to ``pslverr_o``'s flop
    * - ``bmb_fine``
-     - 399.2
+     - 432.3
      - peak bookkeeping of the estimator
    * - ``bmb_seq``
-     - 470.6
-     - frame count
+     - 710.5
+     - frame end to the degraded frame count
+   * - ``bmb_ingress``
+     - 726.8
+     - loss counter update
    * - Top-level ports
-     - 1,383.6
+     - 1,385.2
      - ``m_axi_awvalid_o`` from its flop
 
 Cells and area of each unit come from the run that keeps the hierarchy (see Running it).
 The area includes the macros, so the accumulator and its banks carry the 24 histogram
-macros and the result store the three table macros. That run has 399,178 standard cells in
-total against 362,484 in the flat run, because no logic is optimized across the kept
+macros and the result store the three table macros. That run has 396,665 standard cells in
+total against 359,042 in the flat run, because no logic is optimized across the kept
 module boundaries.
 
 .. list-table::
@@ -233,37 +229,37 @@ module boundaries.
      - Macros
      - Area (µm²)
    * - ``u_ingress``
-     - 88,101
+     - 88,207
      - 0
-     - 10,579.4
+     - 10,532.2
    * - ``u_accum``
-     - 89,485
+     - 86,056
      - 24
-     - 92,428.2
+     - 92,070.4
    * - ``u_accum.g_bank[0..7].u_bank``, each
-     - 8,595 to 9,921
+     - 8,459 to 9,139
      - 3
-     - 11,246.3 to 11,358.8
+     - 11,223.2 to 11,272.7
    * - ``u_peak``
-     - 32,075
+     - 32,092
      - 0
-     - 3,750.3
+     - 3,757.3
    * - ``u_fine``
-     - 77,880
+     - 78,093
      - 0
-     - 10,203.9
+     - 10,207.4
    * - ``u_seq``
-     - 5,653
+     - 5,734
      - 0
-     - 763.2
+     - 766.9
    * - ``u_result``
-     - 62,351
+     - 62,574
      - 3
-     - 9,291.9
+     - 9,319.2
    * - ``u_regs``
-     - 43,618
+     - 43,894
      - 0
-     - 5,400.3
+     - 5,439.2
    * - ``bmb_tcspc`` (ports, reset synchronizer)
      - 15
      - 0
@@ -330,8 +326,8 @@ Yosys would merge identical flops again (``opt_merge``), so every copy's process
 ``keep`` attribute. ``make check-result-copies`` synthesizes ``bmb_result`` alone in Yosys
 (``synth -flatten -noabc``, ``opt -full``, ``opt -purge``) and fails unless all 128 flops of
 the copies are kept and no copy bit has more than 18 gate inputs. It finds 1 to 18 inputs
-per copy bit, where the single register had 41 to 82. ``make synth`` has not been run with
-the copies.
+per copy bit, where the single register had 41 to 82. ``make synth`` with
+the copies is in Results above.
 
 The record check code (``bmb_pkg::record_check``) was written as the bit-serial CRC-8 and
 mapped to a long XOR chain in some runs. It is now one parity per check bit over a constant
@@ -461,11 +457,12 @@ RTL of this release: 376,379 cycles, 384 records in the ring, every one equal to
 shared eight-core machine (three compile jobs). So the histograms taken from the events
 give the same records as the scanned ones, and the port checks hold without the monitors.
 
-``make gate-reset-top`` passes on the netlist of ``make synth`` of this release (362,549
-cells, 24 ``fakeram7_2048x39`` and 3 ``fakeram7_128x64``, 45,463 flops of which 21,506 have
+``make gate-reset-top`` passes on the netlist of ``make synth`` of this release (359,042
+cells, 24 ``fakeram7_2048x39`` and 3 ``fakeram7_128x64``, 45,569 flops of which 21,612 have
 an asynchronous reset). All six control outputs are X before reset, 11 of the 19 outputs in
 all, and every one of the 19 outputs is known four cycles after reset, the AXI4 address and
-data and ``prdata_o`` included. The compile in Icarus took 184 s and the run 126 s.
+data and ``prdata_o`` included. The compile in Icarus took 334 s and the run 136 s on a
+shared machine.
 
 ``make gate-sim`` has not been run on the netlist, so no test has yet passed at gate level.
 It has only been seen to fail without a netlist.
