@@ -1564,41 +1564,14 @@ its stimulus, the expected and the seen result and the section that decides it. 
 still runs and prints its figures and its failure, but does not fail the run. A listed test
 that passes prints a note that it should be taken off the list.
 
-Two tests are listed at present.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 30 25 25
-
-   * - Target
-     - Stimulus
-     - Expected
-     - Seen
-   * - ``test-top-axi_wfirst``
-     - Frames 2 and 3 with AWREADY high only while W offers the data of the burst waiting
-       on AW
-     - Every record in the ring (:doc:`result_store`, Bursts, and AXI4, where a slave may
-       wait for WVALID before it raises AWREADY)
-     - The writer offers W only after the AW handshake, so AWVALID stays high and WVALID
-       low until the test ends itself 20,000 cycles later
-   * - ``test-top-maint_write_busy``
-     - ``MAINT_CTRL`` = 0x3 and 0x7 to bank 0 rows 0 and 1,024 in each phase of frame 1
-     - PSLVERR, because every row is a live histogram word while frames run
-       (:doc:`registers`, Maintenance)
-     - Every write taken. Pixel 0's records of frames 1 and 2 then carry cause 1 and its
-       counts exceed its accepted events
-
-``test-top-host_inject_meet`` failed at first, because
-   * - Test
-     - Stimulus
-     - Expected
-     - Seen
-   * - ``test-top-ring_rearm_disable``
-     - two closed bursts of the first ring wait behind held B responses while
-       ``RING_CTRL.ENABLE`` is cleared, set and cleared again; then both answer OKAY
-     - ``RING_WPTR`` stays 0 (:doc:`result_store`, Disabling and enabling)
-     - the design's ``a_wptr_okay`` assertion fails at the first old response; with
-       assertions off ``RING_WPTR`` reads 4, the two bursts' records
+No test is listed at present. Three tests were written from the design review of this
+release before the fixes they check and failed on the design of that time:
+``test-top-axi_wfirst`` (the ring writer offered W only after the AW handshake, so a slave
+that waits for WVALID before AWREADY deadlocked it), ``test-top-maint_write_busy`` (a
+maintenance write was taken while frames ran and changed a live histogram word) and
+``test-top-ring_rearm_disable`` (an OKAY of a burst of the previous ring moved the new
+ring's ``RING_WPTR`` when ENABLE was cleared again during the re-arm wait). All three pass on
+the design of this release (:doc:`design_review`, R26, R28 and R29).
 
 Earlier, ``test-top-host_inject_meet`` failed at first, because
 :doc:`registers` (Injection) said only that an ARM write meeting the clear of ARM "takes

@@ -143,15 +143,18 @@ target that measured it.
 | Target (requirement) | Measured | Make target |
 |---|---|---|
 | No event lost at two events every cycle through a full 400-shot coarse phase | 0 dropped of 900,000 for uniform, one bin, every pixel in one bin, one pixel over all bins, strides 1 to 64, periodic, sunlight and retroreflector (670,681 counted clips); the same zero drops in the small build (retroreflector 674,037 clips) and the wide build (658,170 clips) | `make test-top-throughput`, `make test-top-small-throughput`, `make test-top-wide-throughput` |
-| Coarse-to-fine turnaround for 128 pixels at most 16,384 cycles | 8,229 cycles (a scan started in the last three phases of the port schedule waits for its first slot) | `make test-top-turnaround` |
+| Coarse-to-fine turnaround for 128 pixels at most 16,384 cycles | 8,229 cycles (a scan started in the last three phases of the port schedule waits for its first slot) ; after a processing deadline, with the previous frame's fine job starting with its scan stopped: 9,423 and 8,226 cycles | `make test-top-turnaround`, `make test-top-turnaround_late` |
 | Range within 2 mm of the NumPy model on 10,000 single-target pixels | worst 0.573 mm over 10,112 pixels (12,635 returns). 9,974 pixels make every decision as the model does, worst 0.573 mm against it; 33 pixels (64 returns) pass only with the ambient moved one background step (see below), worst 0.524 mm against that model | `make test-fine` |
 | Range of full-block frames against the NumPy model | worst 0.544 mm over 290 pixels, of which 114 pass only with the moved ambient (worst 0.541 mm) and 176 agree with the unmoved model (worst 0.544 mm); small build (4-tick fine bins) worst 0.721 mm over 108 pixels, wide build 0.550 mm over 289. The fine estimator's own small-build cases: worst 0.777 mm | `make test-top-model`, `make test-top-small-model`, `make test-top-wide-model`, `make test-fine` |
 | A target anywhere in a coarse bin gets its fine record | one target per pixel stepped across a coarse bin in sub-tick steps, the first and last coarse bin of the window included, every record within 2 mm of the NumPy model: 256 records, worst 0.546 mm; small build 160 records, 0.734 mm; wide build 256 records, 0.546 mm | `make test-top-step`, `make test-top-small-step`, `make test-top-wide-step` |
 | Accepted events equal histogram counts plus counted losses, per pixel | exact in every top-level test, including 2,844,000 events into one fine bin (2,695,905 clipped) | `make test-top-clip_fine` and the other top-level tests |
 | Histogram scan | 8,198 cycles for 8,192 words (up to 3 more for a start in phases 13 to 15 of the port schedule); clear of one half 1,025 cycles | `make test-accum` |
-| Maintenance under a two-lane stream into its bank, answered within 24 cycles of being taken (26 from GO to DONE) | longest 18 cycles (one-bank stream) and 21 (one-word stream) in the unit test; at the top level 18 requests, longest 23 cycles from take to answer and 26 from GO to DONE, every read right and the per-pixel invariant exact | `make test-accum`, `make test-top-maint_stream` |
+| Maintenance under a two-lane stream into its bank, answered within 24 cycles of being taken (26 from GO to DONE), a running clear included | longest 18 cycles (one-bank stream) and 21 (one-word stream) in the unit test; on an idle port every write answered 2 cycles and every read 5 cycles after the take (512 accesses per build, every bank, all 16 phases); during a clear every grant in the first maintenance slot, the clear one cycle longer per slot taken; at the top level 18 reads under traffic, longest 21 cycles from take to answer and 24 from GO to DONE, every read right and the per-pixel invariant exact | `make test-accum`, `make test-top-maint_stream` |
 | A host maintenance request whose answer never comes | ends after 8,192 cycles of BUSY with DONE and TIMEOUT and one WATCHDOG vector, writes refused while PENDING, a later self-test passes | `make test-top-maint_timeout`, `make test-top-selftest_timeout` |
+| Maintenance writes refused while frames run | `MAINT_CTRL` GO with WRITE (normal and raw) to bank 0 rows 0 and 1,024 in the coarse, gap and fine phases: PSLVERR every time, every record exact against the model, reads in each phase DONE within the bound | `make test-top-maint_write_busy` |
 | No record lost to a slow interconnect | re-grid stream behind the slow interconnect: 1,024 records in the ring, `RING_DROP_FIFO` 0 (12 lost before the record sources waited); AWREADY held low for 20,000 cycles in the fine estimation: 384 records, none lost, each as the model has it | `make test-top-regrid`, `make test-top-awready_stall` |
+| No deadlock with an AXI4 slave that waits for one write channel before the other | AWREADY only with WVALID, WREADY only after AWVALID, and both: 93, 191 and 94 bursts, 768 records in the ring, every one exact, none dropped | `make test-top-axi_wfirst` |
+| No response of an earlier ring moves the new ring's pointer | two bursts answered OKAY after ENABLE was cleared, set and cleared again during the re-arm wait: `RING_WPTR` stays 0, later frames exact | `make test-top-ring_rearm_disable`, `make test-result` |
 | `LOSS` counts only trusted values | `LOSS` of every pixel, flagged ones included, equal to the testbench's drops plus the clips of words read clean in the ECC campaigns of all three builds | `make test-top-ecc_mid_search`, `make test-top-inject_double`, `make test-top-inject_single` and their `small-` and `wide-` forms |
 | Every single-bit SRAM error corrected, double-bit and stuck address bits flagged, no wrong range delivered as good (histogram banks) | 234 single-bit flips over every bit of the three macro columns, the 186 in used bits corrected with exact records; 1,395 double-bit errors (every pair of used bits) and 176 stuck row address bits (11 bits, stuck at 0 and 1, on each bank) each flag their pixel within the frame with cause ECC; every other record exact. Small build: 156 flips, 152 corrected, 1,406 double-bit errors in 44 frames all flagged. Wide build: 234 flips, 198 corrected, 1,584 double-bit errors all flagged | `make test-top-inject_single`, `make test-top-inject_double`, `make test-top-inject_address_0` to `_7`, the `small-` and `wide-` forms of the first two, `make test-accum` |
 | The same faults armed by the host through `INJECT` | a single-bit, a double-bit and a folded-address fault on chosen banks and rows, armed in a frame and while idle: 2 corrected with exact records, 5 flagged with cause ECC within the frame, every other record of 1,024 exact, the error log's kind, bank, row, slice, half, pixel, frame and syndrome as specified; ARM one-shot and held back through a self-test | `make test-top-host_inject`, `make test-top-host_inject_arm`, `make test-top-host_inject_meet` |
@@ -164,9 +167,9 @@ target that measured it.
 | Self-test | every pass bit set in 176 cycles on an idle block. An answer held back ends it after 8,192 cycles of its step with TIMEOUT and STEP (0x0000_0006 in a maintenance step, 0x0006_0706 in a table step); the late answer is dropped, a late write of a maintenance step keeps its fault, and the next self-test passes, with every design assertion on | `make test-top-selftest`, `make test-top-selftest_timeout` |
 | Lost markers move no phase boundary | lost markers at every frame boundary, two and three in a row, across the sequence wrap and with re-grids: every record exact with the degraded flag of its frame, both invariants exact, `SHOTS_LOST` and `DEGRADED_FRAMES` as the model has them | `make test-top-lost_markers`, `make test-top-marker_wrap`, `make test-top-regrid` |
 | Corner cases in the small and wide builds | a return in the first and the last coarse bin, two targets in one coarse bin, a saturated retroreflector bin with 10-bit and 14-bit counters and its clip count, an ECC error during the peak search: every record exact against the model, both invariants exact | `make test-top-small-corners` and the `small-` and `wide-` forms of `corners`, `two_bin`, `clip_fine`, `ecc_mid_search` |
-| 450 MHz in ASAP7 (slow corner, before placement) | met: worst setup slack +56.8 ps (result store, the wrap sweep's time to the table's stale marks), 0 failing endpoints of 47,048; every output from a flop; 362,484 cells, 128,193 um^2 with 27 macros; worst slack and cells of every unit in the report | `make synth` |
-| Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | `bmb_seq` of this release clean: 0 unrouted nets, 0 violations, worst setup +446.0 ps (WC) and +1,077.3 ps (BC), worst hold +17.1 ps (WC) and +18.8 ps (BC), 6,515 cells, 843 um^2. `bmb_peak` clean: 0 unrouted nets, 0 violations, worst setup +319.6 ps (WC) and +792.4 ps (BC), worst hold +34.3 ps (WC) and +29.1 ps (BC), 31,963 cells, 4,287 um^2. `bmb_regs` as it stood before the register changes of the last two releases clean: worst setup +564.4 ps (WC), worst hold +37.0 ps (BC), 32,872 cells. Other units not laid out | `make pnr UNIT=bmb_seq`, `make pnr UNIT=bmb_peak`, `make pnr UNIT=bmb_regs` |
-| Every output of a laid-out unit known after reset from an all-X start, gate level | `bmb_seq`: all 20 outputs (266 bits) known; `bmb_peak`: all 5 outputs (71 bits) known; `bmb_regs`: all 10 outputs (3,604 bits) known | `make gate-reset UNIT=bmb_seq`, `make gate-reset UNIT=bmb_peak`, `make gate-reset UNIT=bmb_regs` |
+| 450 MHz in ASAP7 (slow corner, before placement) | met: worst setup slack +221.7 ps (a bank's address error flag into the accumulator's error counters), 0 failing endpoints of 47,237; every path of the result store at least +363.1 ps after its two timing fixes (+74.9 ps before); every output from a flop; 359,042 cells, 128,038 um^2 with 27 macros; worst slack and cells of every unit in the report | `make synth` |
+| Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | `bmb_seq` of this release clean: 0 unrouted nets, 0 violations, worst setup +485.8 ps (WC) and +1,081.5 ps (BC), worst hold +28.4 ps (WC) and +17.6 ps (BC), 6,315 cells, 821 um^2. Clean layouts of earlier releases: `bmb_peak` (worst setup +319.6 ps, hold +29.1 ps) and `bmb_regs` (+564.4 ps, +37.0 ps). Not met for the other units (known issues) | `make pnr UNIT=bmb_seq` |
+| Every output known after reset from an all-X start, gate level | whole block, netlist of `make synth`: all 6 control outputs (AXI valids and ready, `pready_o`, `pslverr_o`, `irq_o`) and all 19 outputs known 4 cycles after reset, 11 of 19 X before it; `bmb_seq` layout of this release: all 21 outputs (267 bits) known | `make gate-reset-top`, `make gate-reset UNIT=bmb_seq` |
 | Every deliberate test bug killed or proved equivalent, at most two waived by argument | 39 rows: 34 killed, 2 proved equivalent (M0029, M0030), 2 waived by argument (M0008, M0010), 1 known survivor (M0034, known issues) | `make mutants`, `make mutant-proofs` |
 | 90% of lines and branches of the RTL, block and each unit, and every cover point of the test plan | block 97.4% of lines and 97.3% of branches; ingress 100.0/100.0, accumulator 97.0/99.5, peak search 100.0/100.0, fine estimator 96.3/94.2, sequencer 99.5/99.3, result store 97.0/100.0, registers 98.6/97.4 (lines/branches %, 85 tests over the three builds, no exclusion); 52 of 53 cover points hit, `cover_sweep_queued_record` missed (known issues) | `make coverage` after `make test` |
 | Formal proofs at small sizes: order, nothing lost or duplicated, progress | proved by induction: `bmb_fifo` (depths 1, 3 and 4), `bmb_skid`, one ingress lane (accepted equal forwarded plus dropped), the interrupt queue (order, no loss with room, LOST at a full queue) and the ring writer (pointer moves only on OKAY, no burst across 4 KB or the ring's end, AW and W beat counts agree, at most four outstanding, with one assumption beyond the specification, see known issues); the histogram bank in part: the scan slot (granted in its phase, no wait of 16 cycles), the maintenance slot (the bank's share of the 24-cycle bound), the queue bookkeeping of a tracked row, the ECC path of that row and the word lemmas of the saturating add, by induction; the bank's word properties not proved (known issues) | `make formal` |
