@@ -7,6 +7,10 @@ SECDED-protected SRAM banks, finds two returns per pixel and writes checked, tim
 128-bit records into a host ring over an AXI4 write master. Registers, counters and the
 interrupt queue sit behind a 32-bit APB4 slave.
 
+Version: 1.0 release candidate. Every feature is built and no data corruption or hang is
+known. Release 1.0 waits for the layouts of the remaining units and a top-level test on the
+gate-level netlist (see Known issues).
+
 ```
    ev lanes x2 ──► ┌─────────┐ inc x2 ┌──────────────┐ scan words ┌───────────┐
    markers ──────► │ ingress │ ─────► │ accumulator  │ ─(half 0)─►│ peak      │
@@ -170,9 +174,9 @@ target that measured it.
 | 450 MHz in ASAP7 (slow corner, before placement) | met: worst setup slack +221.7 ps (a bank's address error flag into the accumulator's error counters), 0 failing endpoints of 47,237; every path of the result store at least +363.1 ps after its two timing fixes (+74.9 ps before); every output from a flop; 359,042 cells, 128,038 um^2 with 27 macros; worst slack and cells of every unit in the report | `make synth` |
 | Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | `bmb_seq` of this release clean: 0 unrouted nets, 0 violations, worst setup +485.8 ps (WC) and +1,081.5 ps (BC), worst hold +28.4 ps (WC) and +17.6 ps (BC), 6,315 cells, 821 um^2. Clean layouts of earlier releases: `bmb_peak` (worst setup +319.6 ps, hold +29.1 ps) and `bmb_regs` (+564.4 ps, +37.0 ps). Not met for the other units (known issues) | `make pnr UNIT=bmb_seq` |
 | Every output known after reset from an all-X start, gate level | whole block, netlist of `make synth`: all 6 control outputs (AXI valids and ready, `pready_o`, `pslverr_o`, `irq_o`) and all 19 outputs known 4 cycles after reset, 11 of 19 X before it; `bmb_seq` layout of this release: all 21 outputs (267 bits) known | `make gate-reset-top`, `make gate-reset UNIT=bmb_seq` |
-| Every deliberate test bug killed or proved equivalent, at most two waived by argument | 39 rows: 34 killed, 2 proved equivalent (M0029, M0030), 2 waived by argument (M0008, M0010), 1 known survivor (M0034, known issues) | `make mutants`, `make mutant-proofs` |
-| 90% of lines and branches of the RTL, block and each unit, and every cover point of the test plan | block 97.4% of lines and 97.3% of branches; ingress 100.0/100.0, accumulator 97.0/99.5, peak search 100.0/100.0, fine estimator 96.3/94.2, sequencer 99.5/99.3, result store 97.0/100.0, registers 98.6/97.4 (lines/branches %, 85 tests over the three builds, no exclusion); 52 of 53 cover points hit, `cover_sweep_queued_record` missed (known issues) | `make coverage` after `make test` |
-| Formal proofs at small sizes: order, nothing lost or duplicated, progress | proved by induction: `bmb_fifo` (depths 1, 3 and 4), `bmb_skid`, one ingress lane (accepted equal forwarded plus dropped), the interrupt queue (order, no loss with room, LOST at a full queue) and the ring writer (pointer moves only on OKAY, no burst across 4 KB or the ring's end, AW and W beat counts agree, at most four outstanding, with one assumption beyond the specification, see known issues); the histogram bank in part: the scan slot (granted in its phase, no wait of 16 cycles), the maintenance slot (the bank's share of the 24-cycle bound), the queue bookkeeping of a tracked row, the ECC path of that row and the word lemmas of the saturating add, by induction; the bank's word properties not proved (known issues) | `make formal` |
+| Every deliberate test bug killed or proved equivalent, at most two waived by argument | 39 rows: 35 killed, 2 proved equivalent (M0029, M0030), 2 waived by argument (M0008, M0010). M0034 is now killed by the maintenance cases of `make test-accum`. Rerun with `make mutants` on this release: M0012, M0026, M0027, M0028 and M0037 of the result store and M0034 and M0035 of the accumulator, each killed; M0018 of the changed scan only by hand on a copy; the other rows as in the previous release's run | `make mutants`, `make mutant-proofs` |
+| 90% of lines and branches of the RTL, block and each unit, and every cover point of the test plan | block 97.4% of lines and 97.3% of branches; ingress 100.0/100.0, accumulator 97.0/99.5, peak search 100.0/100.0, fine estimator 96.3/94.2, sequencer 99.5/99.3, result store 97.0/100.0, registers 98.6/97.4 (lines/branches %, 85 tests over the three builds, no exclusion); 52 of 53 cover points hit, `cover_sweep_queued_record` missed (known issues) (measured on the previous release; the run of this release had not finished when this table was written) | `make coverage` after `make test` |
+| Formal proofs at small sizes: order, nothing lost or duplicated, progress | proved by induction: `bmb_fifo` (depths 1, 3 and 4), `bmb_skid`, one ingress lane (accepted equal forwarded plus dropped), the interrupt queue (order, no loss with room, LOST at a full queue) and the ring writer (pointer moves only on OKAY, no burst across 4 KB or the ring's end, AW and W beat counts agree with W allowed ahead of the AW handshake, at most four outstanding, and no response of an earlier ring moves the pointer or the sent count, with no assumption on ENABLE); the record check code as masked parities equal to the bit-serial CRC-8 for every body; the histogram bank in part: the scan slot (granted in its phase, no wait of 16 cycles), the maintenance slot (the bank's share of the 24-cycle bound), the queue bookkeeping of a tracked row, the ECC path of that row and the word lemmas of the saturating add, by induction; the bank's word properties not proved (known issues) | `make formal`; the ring and record check proofs rerun on this release with `make formal FORMAL_NAMES="ring ring_cover record_check"` |
 | CI within half an hour on eight cores | not met: 3,261 s (54 min) on a fresh clone with an empty HOME: lint 10 s, test 1,789 s (85 tests; the six builds done after 379 s, each top-level compile 540 s of CPU against about 1,800 s before; 11,329 s of test CPU), coverage 7 s, elab 16 s, formal 181 s, mutant-proofs 199 s, and the mutant rows, beside the tests at the lowest priority, ended 3,228 s after the start (39 rows, 6,741 s of CPU). The best whole run so far took 2,898 s, with 33 rows and 79 tests | `.ci/run` |
 
 The accuracy comparison accepts a record that matches the model with the ambient moved by
@@ -200,13 +204,22 @@ decision (see the fine estimator's Testbench files section). The range must stil
 - With a `WATCHDOG` limit shorter than an interconnect stall, a pixel whose record only
   waits for the record queue counts as making no progress and is given up with a watchdog
   record (Fine estimator document, Watchdog).
-- Timing before placement (`make synth`): MARGIN_PLACEHOLDER
+- `make synth` is synthesis and static timing before placement, with an ideal clock and no
+  wire parasitics, at the slow corner only. Its +221.7 ps is the only timing figure of the
+  whole block.
 - Layout (`make pnr`, unit by unit, see the Layout document): only `bmb_seq` has a clean
   layout of this release. `bmb_peak` and `bmb_regs` have clean layouts of earlier releases.
   The accumulator bank's run was stopped in detailed routing after 68 minutes with 1,406
   violations left, INGRESS_PLACEHOLDER, and `bmb_fine`, `bmb_result` and `bmb_regs` at the
   small build were not run. The block has not been assembled from units.
-- GATE_PLACEHOLDER
+- No test has passed on a gate-level netlist of the whole block yet. `make gate-sim` on the
+  359,042-cell netlist of `make synth` was still in Verilator's front end after 27 minutes
+  of CPU (3.5 GB) when this release was written, so whether the default build compiles and
+  runs `test-top-smoke` within an hour is unknown, and the small build has not been
+  synthesized. `make gate-sim-rtl` passes the gate build of the testbench on the RTL, and
+  `make gate-reset-top` passes on the netlist. The gate build checks the records against
+  the model but not the channels inside the block (Synthesis document, Gate-level runs of
+  the whole block).
 - The histogram bank's word properties, that a scan read sees every increment of its row
   and that counters plus clip count equal the increments pushed, are not proved. k-induction
   stays at step 2 past 300 s and bounded checking from reset reaches step 5 of the 41 that
@@ -256,4 +269,7 @@ decision (see the fine estimator's Testbench files section). The range must stil
   not state. The test fails if that changes.
 - The design review did not measure the bank queue under back-to-back host maintenance
   reads to one bank, which take two of every 16 port cycles on top of the scan's two.
-- CI_PLACEHOLDER
+- `.ci/run` took 3,261 s (54 min) on an eight-core machine in the previous release, over the
+  half hour. This release adds five top-level tests and longer accumulator cases, and its own
+  full run had not finished when this README was written, because it shared the machine
+  with a synthesis, a layout and the gate-level build.
