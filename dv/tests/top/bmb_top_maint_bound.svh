@@ -267,6 +267,9 @@
       fail($sformatf("%s: GO refused on an idle block", what));
       return;
     end
+    // A write request's access phase has one wait state for its idle check, so its BUSY and
+    // its bound start a cycle later (Registers document, Maintenance)
+    if (ctrl & MaintWrite) setup++;
     reg_read("MAINT_STATUS", data);
     if ((data & 32'hF) != MaintBusy)
       fail($sformatf("%s: MAINT_STATUS 0x%08h after GO, BUSY alone expected", what, data));

@@ -157,6 +157,7 @@ target that measured it.
 | A host maintenance request whose answer never comes | ends after 8,192 cycles of BUSY with DONE and TIMEOUT and one WATCHDOG vector, writes refused while PENDING, a later self-test passes | `make test-top-maint_timeout`, `make test-top-selftest_timeout` |
 | Maintenance writes refused while frames run | `MAINT_CTRL` GO with WRITE (normal and raw) to bank 0 rows 0 and 1,024 in the coarse, gap and fine phases: PSLVERR every time, every record exact against the model, reads in each phase DONE within the bound | `make test-top-maint_write_busy` |
 | No record lost to a slow interconnect | re-grid stream behind the slow interconnect: 1,024 records in the ring, `RING_DROP_FIFO` 0 (12 lost before the record sources waited); AWREADY held low for 20,000 cycles in the fine estimation: 384 records, none lost, each as the model has it | `make test-top-regrid`, `make test-top-awready_stall` |
+| A stall past the run's processing deadline drops only the run's last records, each counted | AWREADY held low from a quarter of frame 0's records to fine shot 12 of frame 2: frame 0 leaves 49 records in the ring, 63 in `RING_DROP_FIFO` (its last ones) and 16 in `RING_DROP_AGE`; frame 1 128 deadline records in the ring; frames 2 to 4 complete with cause 0; 450 records and 190 deadline records equal to the model, no W beat beyond its age limit | `make test-top-awready_late` |
 | No deadlock with an AXI4 slave that waits for one write channel before the other | AWREADY only with WVALID, WREADY only after AWVALID, and both: 93, 191 and 94 bursts, 768 records in the ring, every one exact, none dropped | `make test-top-axi_wfirst` |
 | No response of an earlier ring moves the new ring's pointer | two bursts answered OKAY after ENABLE was cleared, set and cleared again during the re-arm wait: `RING_WPTR` stays 0, later frames exact | `make test-top-ring_rearm_disable`, `make test-result` |
 | `LOSS` counts only trusted values | `LOSS` of every pixel, flagged ones included, equal to the testbench's drops plus the clips of words read clean in the ECC campaigns of all three builds | `make test-top-ecc_mid_search`, `make test-top-inject_double`, `make test-top-inject_single` and their `small-` and `wide-` forms |
