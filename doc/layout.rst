@@ -336,8 +336,11 @@ machine, and at most two run at once. They are in ``PNR_UNITS`` and run with
        the run was stopped after 68 minutes of detailed routing, at 8.8 GB. No timing of a
        routed bank exists yet.
    * - ``bmb_ingress`` (small build)
-     - Started late in the release and not finished (see the README's known issues for its
-       state).
+     - One run, at two cores, not finished. Synthesis gave 26,726 cells. Placement, the clock
+       tree and global routing were done, with a worst setup slack of +218.9 ps and no
+       negative slack at the slow corner in the flow's report after global routing, and
+       detailed routing had just started when this release was written. No hold or fast
+       corner figure exists yet.
    * - ``bmb_peak``
      - The layout above is of the previous release. The window base change of this release
        has not been laid out.

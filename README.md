@@ -211,7 +211,8 @@ decision (see the fine estimator's Testbench files section). The range must stil
 - Layout (`make pnr`, unit by unit, see the Layout document): only `bmb_seq` has a clean
   layout of this release. `bmb_peak` and `bmb_regs` have clean layouts of earlier releases.
   The accumulator bank's run was stopped in detailed routing after 68 minutes with 1,406
-  violations left, INGRESS_PLACEHOLDER, and `bmb_fine`, `bmb_result` and `bmb_regs` at the
+  violations left, the ingress at the small build (26,726 cells) had reached detailed
+  routing with +218.9 ps of setup slack at the slow corner after global routing, and `bmb_fine`, `bmb_result` and `bmb_regs` at the
   small build were not run. The block has not been assembled from units.
 - No test has passed on a gate-level netlist of the whole block yet. `make gate-sim` on the
   359,042-cell netlist of `make synth` was still in Verilator's front end after 27 minutes
