@@ -147,7 +147,7 @@ target that measured it.
 | Target (requirement) | Measured | Make target |
 |---|---|---|
 | No event lost at two events every cycle through a full 400-shot coarse phase | 0 dropped of 900,000 for uniform, one bin, every pixel in one bin, one pixel over all bins, strides 1 to 64, periodic, sunlight and retroreflector (670,681 counted clips); the same zero drops in the small build (retroreflector 674,037 clips) and the wide build (658,170 clips) | `make test-top-throughput`, `make test-top-small-throughput`, `make test-top-wide-throughput` |
-| Coarse-to-fine turnaround for 128 pixels at most 16,384 cycles | 8,229 cycles (a scan started in the last three phases of the port schedule waits for its first slot) ; after a processing deadline, with the previous frame's fine job starting with its scan stopped: 9,423 and 8,226 cycles | `make test-top-turnaround`, `make test-top-turnaround_late` |
+| Coarse-to-fine turnaround for 128 pixels at most 16,384 cycles | 8,229 cycles (a scan started in the last three phases of the port schedule waits for its first slot); after a processing deadline, with the previous frame's fine job starting with its scan stopped: 9,423 and 8,226 cycles | `make test-top-turnaround`, `make test-top-turnaround_late` |
 | Range within 2 mm of the NumPy model on 10,000 single-target pixels | worst 0.573 mm over 10,112 pixels (12,635 returns). 9,974 pixels make every decision as the model does, worst 0.573 mm against it; 33 pixels (64 returns) pass only with the ambient moved one background step (see below), worst 0.524 mm against that model | `make test-fine` |
 | Range of full-block frames against the NumPy model | worst 0.544 mm over 290 pixels, of which 114 pass only with the moved ambient (worst 0.541 mm) and 176 agree with the unmoved model (worst 0.544 mm); small build (4-tick fine bins) worst 0.721 mm over 108 pixels, wide build 0.550 mm over 289. The fine estimator's own small-build cases: worst 0.777 mm | `make test-top-model`, `make test-top-small-model`, `make test-top-wide-model`, `make test-fine` |
 | A target anywhere in a coarse bin gets its fine record | one target per pixel stepped across a coarse bin in sub-tick steps, the first and last coarse bin of the window included, every record within 2 mm of the NumPy model: 256 records, worst 0.546 mm; small build 160 records, 0.734 mm; wide build 256 records, 0.546 mm | `make test-top-step`, `make test-top-small-step`, `make test-top-wide-step` |
@@ -176,7 +176,7 @@ target that measured it.
 | Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | `bmb_seq` of this release clean: 0 unrouted nets, 0 violations, worst setup +485.8 ps (WC) and +1,081.5 ps (BC), worst hold +28.4 ps (WC) and +17.6 ps (BC), 6,315 cells, 821 um^2. Clean layouts of earlier releases: `bmb_peak` (worst setup +319.6 ps, hold +29.1 ps) and `bmb_regs` (+564.4 ps, +37.0 ps). Not met for the other units (known issues) | `make pnr UNIT=bmb_seq` |
 | Every output known after reset from an all-X start, gate level | whole block, netlist of `make synth`: all 6 control outputs (AXI valids and ready, `pready_o`, `pslverr_o`, `irq_o`) and all 19 outputs known 4 cycles after reset, 11 of 19 X before it; `bmb_seq` layout of this release: all 21 outputs (267 bits) known | `make gate-reset-top`, `make gate-reset UNIT=bmb_seq` |
 | Every deliberate test bug killed or proved equivalent, at most two waived by argument | 39 rows: 35 killed, 2 proved equivalent (M0029, M0030), 2 waived by argument (M0008, M0010). M0034 is now killed by the maintenance cases of `make test-accum`. Rerun with `make mutants` on this release: M0012, M0026, M0027, M0028 and M0037 of the result store and M0034 and M0035 of the accumulator, each killed; M0018 of the changed scan only by hand on a copy; the other rows as in the previous release's run | `make mutants`, `make mutant-proofs` |
-| 90% of lines and branches of the RTL, block and each unit, and every cover point of the test plan | block 97.4% of lines and 97.3% of branches; ingress 100.0/100.0, accumulator 97.0/99.5, peak search 100.0/100.0, fine estimator 96.3/94.2, sequencer 99.5/99.3, result store 97.0/100.0, registers 98.6/97.4 (lines/branches %, 85 tests over the three builds, no exclusion); 52 of 53 cover points hit, `cover_sweep_queued_record` missed (known issues) (measured on the previous release; the run of this release had not finished when this table was written) | `make coverage` after `make test` |
+| 90% of lines and branches of the RTL, block and each unit, and every cover point of the test plan | block 97.4% of lines and 97.3% of branches; ingress 100.0/100.0, accumulator 97.0/99.5, peak search 100.0/100.0, fine estimator 96.3/94.2, sequencer 99.5/99.3, result store 97.0/100.0, registers 98.6/97.4 (lines/branches %, 85 tests over the three builds, no exclusion); 52 of 53 cover points hit, `cover_sweep_queued_record` missed (known issues). Measured on the previous release; the run of this release had not finished when this table was written | `make coverage` after `make test` |
 | Formal proofs at small sizes: order, nothing lost or duplicated, progress | proved by induction: `bmb_fifo` (depths 1, 3 and 4), `bmb_skid`, one ingress lane (accepted equal forwarded plus dropped), the interrupt queue (order, no loss with room, LOST at a full queue) and the ring writer (pointer moves only on OKAY, no burst across 4 KB or the ring's end, AW and W beat counts agree with W allowed ahead of the AW handshake, at most four outstanding, and no response of an earlier ring moves the pointer or the sent count, with no assumption on ENABLE); the record check code as masked parities equal to the bit-serial CRC-8 for every body; the histogram bank in part: the scan slot (granted in its phase, no wait of 16 cycles), the maintenance slot (the bank's share of the 24-cycle bound), the queue bookkeeping of a tracked row, the ECC path of that row and the word lemmas of the saturating add, by induction; the bank's word properties not proved (known issues) | `make formal`; the ring and record check proofs rerun on this release with `make formal FORMAL_NAMES="ring ring_cover record_check"` |
 | CI within half an hour on eight cores | not met: 3,261 s (54 min) on a fresh clone with an empty HOME: lint 10 s, test 1,789 s (85 tests; the six builds done after 379 s, each top-level compile 540 s of CPU against about 1,800 s before; 11,329 s of test CPU), coverage 7 s, elab 16 s, formal 181 s, mutant-proofs 199 s, and the mutant rows, beside the tests at the lowest priority, ended 3,228 s after the start (39 rows, 6,741 s of CPU). The best whole run so far took 2,898 s, with 33 rows and 79 tests | `.ci/run` |
 
