@@ -176,7 +176,7 @@ target that measured it.
 | Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | `bmb_seq` of this release clean: 0 unrouted nets, 0 violations, worst setup +485.8 ps (WC) and +1,081.5 ps (BC), worst hold +28.4 ps (WC) and +17.6 ps (BC), 6,315 cells, 821 um^2. Clean layouts of earlier releases: `bmb_peak` (worst setup +319.6 ps, hold +29.1 ps) and `bmb_regs` (+564.4 ps, +37.0 ps). Not met for the other units (known issues) | `make pnr UNIT=bmb_seq` |
 | Every output known after reset from an all-X start, gate level | whole block, netlist of `make synth`: all 6 control outputs (AXI valids and ready, `pready_o`, `pslverr_o`, `irq_o`) and all 19 outputs known 4 cycles after reset, 11 of 19 X before it; `bmb_seq` layout of this release: all 21 outputs (267 bits) known | `make gate-reset-top`, `make gate-reset UNIT=bmb_seq` |
 | Every deliberate test bug killed or proved equivalent, at most two waived by argument | 39 rows: 35 killed, 2 proved equivalent (M0029, M0030), 2 waived by argument (M0008, M0010). M0034 is now killed by the maintenance cases of `make test-accum`. Rerun with `make mutants` on this release: M0012, M0026, M0027, M0028 and M0037 of the result store and M0034 and M0035 of the accumulator, each killed; M0018 of the changed scan only by hand on a copy; the other rows as in the previous release's run | `make mutants`, `make mutant-proofs` |
-| 90% of lines and branches of the RTL, block and each unit, and every cover point of the test plan | block 97.4% of lines and 97.3% of branches; ingress 100.0/100.0, accumulator 97.0/99.5, peak search 100.0/100.0, fine estimator 96.3/94.2, sequencer 99.5/99.3, result store 97.0/100.0, registers 98.6/97.4 (lines/branches %, 85 tests over the three builds, no exclusion); 52 of 53 cover points hit, `cover_sweep_queued_record` missed (known issues). Measured on the previous release; the run of this release had not finished when this table was written | `make coverage` after `make test` |
+| 90% of lines and branches of the RTL, block and each unit, and every cover point of the test plan | block 96.9% of lines and 97.3% of branches; ingress 100.0/100.0, accumulator 97.0/99.5, peak search 100.0/100.0, fine estimator 96.3/94.2, sequencer 99.5/99.3, result store 97.0/100.0, registers 98.2/97.1 (lines/branches %, no exclusion), from 90 of the 91 tests: in that run `test-top-maint_timeout` failed on its own timing before the fix of this release and left no data; every cover point hit but `cover_sweep_queued_record` (known issues) | `make coverage` after `make test` |
 | Formal proofs at small sizes: order, nothing lost or duplicated, progress | proved by induction: `bmb_fifo` (depths 1, 3 and 4), `bmb_skid`, one ingress lane (accepted equal forwarded plus dropped), the interrupt queue (order, no loss with room, LOST at a full queue) and the ring writer (pointer moves only on OKAY, no burst across 4 KB or the ring's end, AW and W beat counts agree with W allowed ahead of the AW handshake, at most four outstanding, and no response of an earlier ring moves the pointer or the sent count, with no assumption on ENABLE); the record check code as masked parities equal to the bit-serial CRC-8 for every body; the histogram bank in part: the scan slot (granted in its phase, no wait of 16 cycles), the maintenance slot (the bank's share of the 24-cycle bound), the queue bookkeeping of a tracked row, the ECC path of that row and the word lemmas of the saturating add, by induction; the bank's word properties not proved (known issues) | `make formal`; the ring and record check proofs rerun on this release with `make formal FORMAL_NAMES="ring ring_cover record_check"` |
 | CI within half an hour on eight cores | not met: 3,261 s (54 min) on a fresh clone with an empty HOME: lint 10 s, test 1,789 s (85 tests; the six builds done after 379 s, each top-level compile 540 s of CPU against about 1,800 s before; 11,329 s of test CPU), coverage 7 s, elab 16 s, formal 181 s, mutant-proofs 199 s, and the mutant rows, beside the tests at the lowest priority, ended 3,228 s after the start (39 rows, 6,741 s of CPU). The best whole run so far took 2,898 s, with 33 rows and 79 tests | `.ci/run` |
 
