@@ -464,8 +464,9 @@ all, and every one of the 19 outputs is known four cycles after reset, the AXI4 
 data and ``prdata_o`` included. The compile in Icarus took 334 s and the run 136 s on a
 shared machine.
 
-``make gate-sim`` has not been run on the netlist, so no test has yet passed at gate level.
-It has only been seen to fail without a netlist.
+``make gate-sim`` on the netlist of this release (``GATE_OPT=-O0``, three jobs) was still in
+Verilator's front end after 57 minutes of CPU and 4.3 GB when these figures were written, so
+no test has yet passed at gate level. Without a netlist the target fails, as it must.
 
 What is not covered
 -------------------

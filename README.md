@@ -215,8 +215,8 @@ decision (see the fine estimator's Testbench files section). The range must stil
   routing with +218.9 ps of setup slack at the slow corner after global routing, and `bmb_fine`, `bmb_result` and `bmb_regs` at the
   small build were not run. The block has not been assembled from units.
 - No test has passed on a gate-level netlist of the whole block yet. `make gate-sim` on the
-  359,042-cell netlist of `make synth` was still in Verilator's front end after 27 minutes
-  of CPU (3.5 GB) when this release was written, so whether the default build compiles and
+  359,042-cell netlist of `make synth` was still in Verilator's front end after 57 minutes
+  of CPU (4.3 GB) when this release was written, so whether the default build compiles and
   runs `test-top-smoke` within an hour is unknown, and the small build has not been
   synthesized. `make gate-sim-rtl` passes the gate build of the testbench on the RTL, and
   `make gate-reset-top` passes on the netlist. The gate build checks the records against
