@@ -41,7 +41,7 @@ package bmb_pkg;
   localparam int unsigned CountersPerWord = 4;
   localparam int unsigned CountMaxBits = 16;
   localparam int unsigned ClipBits = 22;
-  localparam int unsigned ClipSumBits = 28;
+  localparam int unsigned ClipSumBits = 29;
   localparam int unsigned LossBits = 24;
   localparam int unsigned PixelsMax = 128;
   localparam int unsigned WordMaxBits = 6;
@@ -225,7 +225,8 @@ package bmb_pkg;
     logic [TagBits-1:0] tag;
   } inc_req_t;
 
-  // Accumulator to ingress: a pixel's summed clip count, once per scanned pixel
+  // Accumulator to ingress: a pixel's loss amount for one readout of a half, the clip counts
+  // of its clean words plus the counters of clean words that a stopped readout discarded
   typedef struct packed {
     logic [PixelBits-1:0] pixel;
     logic [ClipSumBits-1:0] count;
