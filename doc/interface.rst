@@ -207,6 +207,13 @@ For each good marker the block computes ``d = (seq - previous good seq) mod 2^16
 * ``d = 0`` or ``d > SEQ_LIMIT`` (a backward jump or a forward jump beyond the limit) aborts
   the running frame.
 
+After an abort, the next frame starts at the first good marker after every half of the
+aborted frame has been emptied by a read and clear (see Events). On an idle scan engine that
+takes about 2,600 cycles. The empty shares the scan engine with the fine estimation of the
+previous frame and waits for an estimation scan that is under way, so the next frame can
+start as late as the end of that estimation. Markers in between start nothing, and events
+are rejected (``REJ_PHASE``).
+
 The first good marker after reset has nothing to compare with and counts as normal.
 
 Frames and phases
