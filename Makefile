@@ -82,9 +82,7 @@ COVERAGE_TARGET      := 90
 COVERAGE_KNOWN_SHORT ?=
 # Cover points of the test plan that no test reaches yet, each with its reason in
 # COVERAGE_REASON_<point>; reported as KNOWN MISSED, not failed
-COVERAGE_KNOWN_MISSED ?= cover_sweep_queued_record
-COVERAGE_REASON_cover_sweep_queued_record := no test holds a record in the result store's \
-  queue or staging while a wrap sweep passes over it
+COVERAGE_KNOWN_MISSED ?=
 
 .PHONY: coverage
 coverage:

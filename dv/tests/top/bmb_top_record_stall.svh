@@ -223,3 +223,175 @@
              sb.res_checked, sb.res_cause[CauseDeadline]);
     table_finish();
   endtask
+
+  // Records of the held frame as they enter the result store
+  int held_pixels[$];
+  bit held_marks[$];
+  bit [TsBits-1:0] held_stamps[$];
+  longint unsigned held_cycles[$];
+
+  task automatic watch_held_records(int frame);
+    forever begin
+      @(negedge clk);
+      if (u_dut.res_valid && u_dut.res_ready && int'(u_dut.res.body.frame) == frame) begin
+        held_pixels.push_back(int'(u_dut.res.body.pixel));
+        held_marks.push_back(u_dut.res.stale);
+        held_stamps.push_back(u_dut.res.body.timestamp);
+        held_cycles.push_back(cycle + 1);
+      end
+    end
+  endtask
+
+  // Brings TIMESTAMP into [target - window, target] and holds it there with the longest
+  // prescaler. Each write pair lets it run for three to six cycles at one tick a cycle,
+  // because of the APB idle gaps, so the window is wider than that.
+  task automatic park_timestamp(bit [TsBits-1:0] target, int unsigned window,
+                                output bit [TsBits-1:0] parked);
+    bit [31:0] data;
+    for (int attempt = 0; attempt < 40; attempt++) begin
+      bit [TsBits-1:0] distance;
+      reg_write("TS_PRESCALE", 16'hFFFF);
+      reg_read("TIMESTAMP", data);
+      parked = data[TsBits-1:0];
+      distance = target - parked;
+      if (distance <= window) return;
+      reg_write("TS_PRESCALE", 0);
+      if (distance > 2 * window) cycles(int'(distance) - 2 * window);
+    end
+    fail($sformatf("TIMESTAMP %0d not brought to %0d", parked, target));
+  endtask
+
+  // A record held in the result store across a wrap sweep. AWREADY is low while the records
+  // of the only frame leave the estimator, so all but the first burst wait in the record
+  // queue. The frame starts with the timestamp parked Lead to Lead + ParkWindow ticks short
+  // of a quarter wrap before the next sweep, so its records turn a quarter wrap old just
+  // before the sweep.
+  // The commit point drops an over-age record every cycle from then on, so the queue must
+  // still hold records when the sweep marks it. Those must never be sent, and every record
+  // that is not sent is counted in RING_DROP_AGE.
+  task automatic test_sweep_queued();
+    localparam int unsigned Lead = 4;
+    localparam int unsigned ParkWindow = 8;
+    localparam int unsigned QuietCycles = 3000;
+    bit [TsBits-1:0] parked;
+    bit [TsBits-1:0] frame_stamp;
+    longint unsigned sweep_at;
+    longint produced;
+    longint unsigned quiet_since;
+    int unsigned sweeps_before;
+    int unsigned age_at_sweep;
+    int unsigned queued = 0;
+    int unsigned queued_sent = 0;
+    int unsigned late_sent = 0;
+    int unsigned marked_late = 0;
+    int unsigned sent = 0;
+    int drop_bound;
+    int surely_marked;
+    bit [31:0] full;
+    bit [31:0] fifo;
+    bit [31:0] aged;
+    bit [31:0] marked;
+    bit [31:0] sweeps;
+    table_env();
+    reset_block();
+    wait_cleared();
+    setup_block(64, 16, 24);
+    scene_every_pixel(1.0, 0.6);
+    axi.aw_ready_pct = 0;
+
+    // Frame 0 alone, started on the parked timestamp
+    park_timestamp(TsBits'(TbStaleTicks - Lead), ParkWindow, parked);
+    fork
+      watch_held_records(0);
+    join_none
+    start_frames();
+    while (!sb.frames.running) @(negedge clk);
+    stop_frames();
+    $display("timestamp parked at %0d, frame 0 started at cycle %0d", parked, cycle);
+
+    // Wait until the estimator is held by the full record queue
+    while (held_pixels.size() == 0) cycles(64);
+    produced = 0;
+    quiet_since = cycle;
+    while (cycle - quiet_since < QuietCycles) begin
+      cycles(100);
+      if (held_pixels.size() != produced) begin
+        produced = held_pixels.size();
+        quiet_since = cycle;
+      end
+    end
+    if (produced == 0 || produced >= Cfg.Pixels)
+      fail($sformatf("%0d records taken with AWREADY low, the record queue never held the estimator",
+                     produced));
+    frame_stamp = held_stamps[0];
+    foreach (held_stamps[index])
+      if (held_stamps[index] != frame_stamp)
+        fail($sformatf("record of pixel %0d has timestamp %0d, the first one %0d",
+                       held_pixels[index], held_stamps[index], frame_stamp));
+
+    // One tick per cycle up to the sweep and well past it
+    sweeps_before = env_table.ts.sweep_cycle.size();
+    reg_write("TS_PRESCALE", 0);
+    while (env_table.ts.sweep_cycle.size() == sweeps_before) cycles(64);
+    sweep_at = longint'(env_table.ts.sweep_cycle[sweeps_before]);
+    age_at_sweep = int'(TsBits'(env_table.ts.sweep_tick[sweeps_before] - frame_stamp));
+    while (held_pixels.size() < Cfg.Pixels && cycle < sweep_at + 40000) cycles(256);
+    reg_write("TS_PRESCALE", 4499);
+    cycles(500);
+    if (axi.ring_bursts != 0) fail($sformatf("%0d bursts taken while AWREADY was low", axi.ring_bursts));
+    axi.aw_ready_pct = 70;
+    drain_block();
+    final_checks(1'b1);
+    check_record_count();
+
+    // Taken before the sweep and unmarked: in the committed burst or in the queue
+    foreach (held_pixels[index]) begin
+      int id = env_table.key(0, held_pixels[index]);
+      bit was_sent = env_table.produced_sent.exists(id) && env_table.produced_sent[id];
+      sent += was_sent;
+      if (held_cycles[index] + 8 < sweep_at && !held_marks[index]) begin
+        queued++;
+        queued_sent += was_sent;
+      end else begin
+        late_sent += was_sent;
+        marked_late += held_marks[index];
+      end
+    end
+    reg_read("RING_DROP_FULL", full);
+    reg_read("RING_DROP_FIFO", fifo);
+    table_counter(AddrRingDropAge, aged);
+    table_counter(AddrSweepMarked, marked);
+    table_counter(AddrSweeps, sweeps);
+    lg_read_all();
+
+    // The commit point drops at most one record a cycle from the quarter wrap to the mark
+    drop_bound = int'(age_at_sweep) - int'(TbStaleTicks) + 3;
+    surely_marked = int'(queued) - int'(queued_sent) - drop_bound;
+    $display("FIGURE sweep_queued frame timestamp %0d, age at the sweep %0d, records %0d: %0d taken before the sweep (%0d sent, %0d held), %0d after (%0d marked by the estimator, %0d sent)",
+             frame_stamp, age_at_sweep, held_pixels.size(), queued, queued_sent,
+             queued - queued_sent, held_pixels.size() - queued, marked_late, late_sent);
+    $display("FIGURE sweep_queued RING_DROP_AGE %0d RING_DROP_FULL %0d RING_DROP_FIFO %0d SWEEPS %0d (model %0d) SWEEP_MARKED %0d (table entries surely marked %0d, queued records at least %0d)",
+             aged, full, fifo, sweeps, env_table.ts.sweep_cycle.size(), marked,
+             env_table.marked_entries(), surely_marked);
+    if (held_pixels.size() != Cfg.Pixels)
+      fail($sformatf("frame 0 has %0d records, expected %0d", held_pixels.size(), Cfg.Pixels));
+    if (age_at_sweep < TbStaleTicks || age_at_sweep > TbStaleTicks + Lead + ParkWindow)
+      fail($sformatf("records %0d ticks old at the sweep, the case needs %0d to %0d", age_at_sweep,
+                     TbStaleTicks, TbStaleTicks + Lead + ParkWindow));
+    if (surely_marked <= 0)
+      fail($sformatf("%0d records waited in the queue, the commit point may have dropped %0d of them before the sweep",
+                     queued - queued_sent, drop_bound));
+    if (queued_sent > 16 || late_sent != 0)
+      fail($sformatf("%0d records sent that were taken before the sweep (one burst at most) and %0d after it",
+                     queued_sent, late_sent));
+    if (full != 0 || fifo != 0 || longint'(aged) != longint'(Cfg.Pixels) - sent)
+      fail($sformatf("RING_DROP_AGE %0d RING_DROP_FULL %0d RING_DROP_FIFO %0d for %0d records not sent",
+                     aged, full, fifo, Cfg.Pixels - sent));
+    if (longint'(marked) < env_table.marked_entries() + longint'(surely_marked))
+      fail($sformatf("SWEEP_MARKED %0d, at least %0d table entries and %0d queued records were marked",
+                     marked, env_table.marked_entries(), surely_marked));
+    if (sweeps != env_table.ts.sweep_cycle.size())
+      fail($sformatf("SWEEPS %0d, the timestamp crossed %0d multiples of 32,768", sweeps,
+                     env_table.ts.sweep_cycle.size()));
+    table_finish();
+  endtask

@@ -1440,6 +1440,7 @@
       "turnaround_late": test_turnaround_late();
       "awready_late": test_awready_late();
       "ring_rearm_disable": test_ring_rearm_disable();
+      "sweep_queued": test_sweep_queued();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
