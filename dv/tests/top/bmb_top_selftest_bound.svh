@@ -409,7 +409,31 @@
     bit [31:0] status;
     longint unsigned busy_from;
     longint unsigned abandoned;
+    longint unsigned released;
+    longint unsigned delay;
     string what = "late write of step 0";
+
+    // The Registers document leaves open how many cycles after the end of its wait step 0
+    // offers its write, so a self-test that waits only briefly measures it up to the take
+    clear_status(32'hFFFF);
+    drain_vectors();
+    force u_dut.u_regs.u_selftest.host_maint_busy_i = 1'b1;
+    bound_go(busy_from);
+    while (cycle + 1 < busy_from + 100) @(negedge clk);
+    released = cycle + 1;
+    release u_dut.u_regs.u_selftest.host_maint_busy_i;
+    poll_selftest_done(status, {what, ", measuring self-test"});
+    if (status != SelftestPassed)
+      fail($sformatf("%s, measuring self-test: SELFTEST_STATUS 0x%08h, expected 0x%08h", what,
+                     status, SelftestPassed));
+    expect_only_vectors('{SrcSelfTest, SrcTableError}, {what, ", measuring self-test"});
+    if (maint_takes.size() == 0 || maint_takes[0] <= released || maint_takes[0] > released + 1000) begin
+      fail($sformatf("%s: the measuring self-test's first request was taken at edge %0d, its wait ended at %0d",
+                     what, (maint_takes.size() > 0) ? maint_takes[0] : 0, released));
+      return;
+    end
+    delay = maint_takes[0] - released;
+    $display("FIGURE selftest_timeout %s: step 0 taken %0d cycles after its wait ended", what, delay);
 
     maint_expect(0, 0, MaintDone, 80'h0, {what, ", row 0 before"}, check, syndrome);
     clear_status(32'hFFFF);
@@ -417,7 +441,7 @@
     force u_dut.u_regs.u_selftest.host_maint_busy_i = 1'b1;
     bound_go(busy_from);
     abandoned = busy_from + StepBound - 1;
-    while (cycle + 1 < abandoned - 3) @(negedge clk);
+    while (cycle + 1 < abandoned - delay) @(negedge clk);
     release u_dut.u_regs.u_selftest.host_maint_busy_i;
     poll_selftest_done(status, what);
     $display("FIGURE selftest_timeout %s: taken at edge %0d, answered at edge %0d, abandoned at edge %0d, SELFTEST_STATUS 0x%08h",
