@@ -397,3 +397,148 @@
     final_checks(1'b1);
     check_record_count();
   endtask
+
+  // Words of one bank whose counts are kept for every cycle, so host reads need no wait
+  localparam int unsigned WatchedWords = 4;
+  int unsigned watched_pixel[WatchedWords];
+  int unsigned watched_word[WatchedWords];
+  int unsigned watched_history[WatchedWords][256][4];
+
+  task automatic record_watched_history();
+    forever begin
+      @(negedge clk);
+      for (int slot = 0; slot < WatchedWords; slot++)
+        for (int counter = 0; counter < CountersPerWord; counter++)
+          watched_history[slot][cycle % 256][counter] =
+              sb.counter_hits[0][watched_pixel[slot]][watched_word[slot] * CountersPerWord + counter];
+    end
+  endtask
+
+  // A coarse word of the watched set read under the stream. Its counters and clip count
+  // must lie between what the word had received 200 cycles before GO and what it had
+  // received by DONE.
+  task automatic maint_read_watched(int unsigned slot, string what);
+    int unsigned elapsed;
+    bit [31:0] status;
+    bit [79:0] data;
+    int unsigned low[4];
+    int unsigned high[4];
+    longint counter_max = (longint'(1) << Cfg.CounterBits) - 1;
+    longint clip;
+    int unsigned pixel = watched_pixel[slot];
+    int unsigned word = watched_word[slot];
+    reg_write("MAINT_ADDR", (bmb_ref_pkg::ref_bank(Cfg, pixel, word) << 16) |
+                            bmb_ref_pkg::ref_row(Cfg, 0, pixel, word));
+    for (int counter = 0; counter < CountersPerWord; counter++)
+      low[counter] = watched_history[slot][(cycle - 200) % 256][counter];
+    maint_timed(32'h0, elapsed, status, what);
+    check_host_latency(elapsed, what);
+    for (int counter = 0; counter < CountersPerWord; counter++)
+      high[counter] = sb.counter_hits[0][pixel][word * CountersPerWord + counter];
+    maint_data(data);
+    clip = longint'(data >> (CountersPerWord * Cfg.CounterBits));
+    if ((status & (MaintFlags | MaintTimeout)) != 0)
+      fail($sformatf("%s: pixel %0d word %0d, MAINT_STATUS 0x%08h, no flag expected", what, pixel,
+                     word, status));
+    for (int counter = 0; counter < CountersPerWord; counter++) begin
+      longint value = longint'((data >> (counter * Cfg.CounterBits)) & counter_max);
+      longint least = (low[counter] > counter_max) ? counter_max : low[counter];
+      longint most = (high[counter] > counter_max) ? counter_max : high[counter];
+      if (value < least || value > most)
+        fail($sformatf("%s: pixel %0d word %0d counter %0d reads %0d, the word had %0d to %0d events",
+                       what, pixel, word, counter, value, low[counter], high[counter]));
+    end
+    if (clip < clip_of(low) || clip > clip_of(high))
+      fail($sformatf("%s: pixel %0d word %0d clip count %0d, the events give %0d to %0d", what,
+                     pixel, word, clip, clip_of(low), clip_of(high)));
+  endtask
+
+  // The uniform and the one-bin stream, each through a full 400-shot coarse phase at two
+  // events every cycle as in the throughput test, with host reads of four words of the
+  // one-bin word's bank following each other over APB through both coarse phases. Frame 1
+  // runs the one-bin stream while frame 0 is estimated.
+  task automatic test_maint_throughput();
+    localparam int unsigned StreamPixel = 9;
+    localparam int unsigned StreamTime = 4321;
+    stream_e streams[$] = '{StreamUniform, StreamOneBin};
+    int unsigned coarse = 400;
+    int unsigned length;
+    int unsigned first_marker;
+    int unsigned bin_ticks = (1 << TimeBits) / Cfg.CoarseBins;
+    int unsigned bank;
+    int unsigned found = 1;
+    int unsigned reads[int];
+    void'($value$plusargs("COARSE=%d", coarse));
+    sb.allow_drops = 1'b1;
+    reset_block();
+    wait_cleared();
+    setup_block(coarse, 20, 8);
+    length = coarse + 20 + 8;
+    spad.fixed_pixel = StreamPixel;
+    spad.fixed_time = StreamTime;
+    spad.stream = StreamOff;
+
+    // The one-bin word and three more coarse words of its bank
+    watched_pixel[0] = StreamPixel;
+    watched_word[0] = StreamTime / bin_ticks / CountersPerWord;
+    bank = bmb_ref_pkg::ref_bank(Cfg, StreamPixel, watched_word[0]);
+    for (int pixel = int'(Cfg.Pixels) - 1; pixel >= 0 && found < WatchedWords; pixel -= 5) begin
+      for (int word = 0; word < int'(Cfg.CoarseBins / CountersPerWord); word++) begin
+        if (pixel != StreamPixel && bmb_ref_pkg::ref_bank(Cfg, pixel, word) == bank) begin
+          watched_pixel[found] = pixel;
+          watched_word[found] = word;
+          found++;
+          break;
+        end
+      end
+    end
+    if (found < WatchedWords) fail($sformatf("only %0d words found in bank %0d", found, bank));
+    $display("maint_throughput: bank %0d, words %0d/%0d %0d/%0d %0d/%0d %0d/%0d (pixel/word)",
+             bank, watched_pixel[0], watched_word[0], watched_pixel[1], watched_word[1],
+             watched_pixel[2], watched_word[2], watched_pixel[3], watched_word[3]);
+    fork
+      watch_maint_latency();
+      record_watched_history();
+    join_none
+
+    first_marker = markers.sent + 1;
+    start_frames();
+    foreach (streams[index]) plan_stream(first_marker + index * length, streams[index], 1);
+    plan_stream(first_marker + streams.size() * length, StreamOff, 1);
+
+    // Reads back to back from the first shot to the end of the last coarse shot
+    foreach (streams[index]) begin
+      reads[index] = 0;
+      wait_frame_index(index, 0);
+      while (sb.frames.running && sb.frames.frame == index && sb.frames.phase == PhaseCoarse &&
+             !(sb.frames.index + 1 >= coarse && shot_cycle > markers.period - 150)) begin
+        maint_read_watched(reads[index] % WatchedWords,
+                           $sformatf("%s stream, read %0d", stream_name(streams[index]),
+                                     reads[index]));
+        reads[index]++;
+      end
+    end
+    run_frames(streams.size() + 1 - sb.frames.done_frames.size());
+    stop_frames();
+    drain_block();
+    final_checks(1'b0);
+    check_record_count();
+
+    foreach (streams[index]) begin
+      longint dropped = sb.coarse_drops.exists(index) ? sb.coarse_drops[index] : 0;
+      longint clipped = sb.coarse_clips.exists(index) ? sb.coarse_clips[index] : 0;
+      $display("FIGURE maint_throughput stream %s coarse_events %0d dropped %0d clipped %0d host reads %0d",
+               stream_name(streams[index]),
+               sb.coarse_accepted.exists(index) ? sb.coarse_accepted[index] : 0, dropped, clipped,
+               reads[index]);
+      if (dropped != 0)
+        fail($sformatf("stream %s dropped %0d events under back-to-back host reads (target 0)",
+                       stream_name(streams[index]), dropped));
+      if (!sb.coarse_accepted.exists(index) || reads[index] < coarse)
+        fail($sformatf("stream %s: %0d host reads, the coarse phase was not covered",
+                       stream_name(streams[index]), reads[index]));
+    end
+    $display("FIGURE maint_throughput %0d host reads, worst GO to DONE %0d cycles (bound %0d), worst accumulator answer %0d cycles over %0d answers (bound %0d)",
+             maint_host_requests, maint_host_worst, MaintHostBound, maint_accum_worst,
+             maint_accum_answers, MaintAccumBound);
+  endtask

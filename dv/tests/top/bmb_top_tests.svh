@@ -1441,6 +1441,7 @@
       "awready_late": test_awready_late();
       "ring_rearm_disable": test_ring_rearm_disable();
       "sweep_queued": test_sweep_queued();
+      "maint_throughput": test_maint_throughput();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
