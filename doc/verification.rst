@@ -332,8 +332,8 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        128-tick coarse bins, so those of ``two_bin`` abut at both ends of the range. The
        campaigns take one fault per pixel and frame, so the small build's single-bit
        campaign needs three frames per half and its double-bit campaign 44 frames with every
-       pixel faulted. ``test-top-small-model`` runs six frames so that at least 100
-       single-target pixels reach the model.
+       pixel faulted. ``test-top-small-model`` runs ten frames, so that about 180
+       single-target pixels reach the model against its minimum of 100.
      - as in the default build
    * - ``test-top-throughput``
      - One full 400-shot coarse phase per stream at two events every cycle, the streams in
@@ -546,10 +546,12 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        with ``MAINT`` writes tried while BUSY and a late answer driven after the timeout, a
        self-test, a host request, step 0's answer given in its cycle 8,191 and in its cycle
        8,192, a self-test, a self-test whose step 0 is held in its wait for the host
-       (``u_regs.u_selftest.host_maint_busy_i``) until its request goes out in the last cycle
-       of its bound, row 0 read, a self-test and two frames. Of each pair of held-back runs,
-       the first reads ``SELFTEST_STATUS`` in the cycle before the earliest end and the second
-       in the latest first cycle of the end
+       (``u_regs.u_selftest.host_maint_busy_i``) for 100 cycles, which measures the cycles
+       from the end of that wait to the take of step 0's request, a self-test held in the
+       same wait until that many cycles before its abandoned cycle, so that its request is
+       taken in the last cycle of its bound, row 0 read, a self-test and two frames. Of each
+       pair of held-back runs, the first reads ``SELFTEST_STATUS`` in the cycle before the
+       earliest end and the second in the latest first cycle of the end
      - :doc:`registers` (Request bound, Step bound and timeout, Late answers, Testing the
        timeout): BUSY until the second cycle after the step's 8,192nd, then 0x0006_0706 (step
        6, PENDING never set) and 0x0000_0006 (step 0), held until the next GO,
@@ -668,6 +670,34 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
      - :doc:`result_store` (Disabling and enabling): ``RING_WPTR`` 0 straight after the
        enable and still 0 after the old ring's OKAY responses; after the fresh enable every
        record in its slot and ``RING_WPTR`` equal to the records answered OKAY
+   * - ``test-top-sweep_queued``
+     - Frames of 64, 16 and 24 shots with a target on every pixel and AWREADY held low. The
+       timestamp is brought to 16,372 to 16,380 with ``TS_PRESCALE`` 0 and held there with
+       ``TS_PRESCALE`` 0xFFFF, and frame 0 starts on it and is the only frame. Once the full
+       record queue has held the estimator for 3,000 cycles, ``TS_PRESCALE`` 0 makes the
+       records a quarter wrap old 4 to 12 ticks before the sweep at 32,768. AWREADY rises
+       once the estimator has sent every record, then every entry is read
+     - :doc:`result_store` (Wrap sweep, Committing records) and :doc:`interface` (Record
+       age): the records 16,384 to 16,396 ticks old at the sweep; more records taken before
+       the sweep and not committed than the commit point can drop for age before the mark;
+       only the one burst committed before the stall sent, nothing taken after the sweep
+       sent; ``RING_DROP_AGE`` equal to the records not sent with ``RING_DROP_FULL`` and
+       ``RING_DROP_FIFO`` 0; ``SWEEP_MARKED`` at least the entries the model marks plus the
+       queued records the commit point cannot have dropped first; ``SWEEPS`` as the model
+       has it; every entry STALE or as the model holds it; every record equal to the
+       model's and every W beat within its age limit
+   * - ``test-top-maint_throughput``
+     - The uniform stream in frame 0 and the one-bin stream (pixel 9, tick 4,321) in frame 1,
+       each through a full 400-shot coarse phase at two events every cycle as in
+       ``test-top-throughput``, with 20 gap and 8 fine shots. Through both coarse phases the
+       host reads four coarse words of the one-bin word's bank in turn, the one-bin word
+       among them, each read set up as soon as the previous one's data registers are read
+     - :doc:`registers` (Maintenance), :doc:`accumulator` (Response time): every read DONE
+       within 26 cycles of the GO write's access phase and answered within 24 cycles of the
+       take, no flag, every counter between the events its word had received 200 cycles
+       before GO and those accepted by DONE and the clip count between the clips those
+       give; no event dropped in either stream; per pixel, accepted events equal counts plus
+       ``LOSS``
    * - ``test-top-inject_single``
      - Frames of 64, 16 and 24 shots. One bit flipped through the macro model in each of the
        39 positions of each of the three columns, one flip per pixel, in the coarse half of
@@ -1027,9 +1057,9 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        window, the log exact, ``ECC_UNCORRECTABLE`` 3
      - as specified
    * - ``test-top-small-model``, ``test-top-wide-model``
-     - small: 108 single-target pixels of six frames, worst range error 0.721 mm, none only
-       on the retry (the 256-tick windows catch more stray counts, so fewer pixels have a
-       single return than the 166 of the 64-tick windows). Wide: 289 pixels, worst 0.550 mm, 115 only on the retry. Every retry
+     - small: 184 single-target pixels of ten frames, worst range error 0.732 mm, none only
+       on the retry (the 256-tick windows catch more stray counts, so only 184 of the 320
+       records hold at most one return in both). Wide: 289 pixels, worst 0.550 mm, 115 only on the retry. Every retry
        was for a confidence one step apart
      - within 2 mm
    * - ``test-top-small-step``, ``test-top-wide-step``
@@ -1223,8 +1253,9 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        0x0000_0009 (BUSY and PENDING) 8,192 cycles after BUSY rose and 0x0000_0006 one cycle
        later; host request: ``MAINT_STATUS`` 0x0000_0011 (BUSY and the earlier CORRECTED)
        in cycle 8,192 of BUSY, 0x0000_001E (PENDING for one cycle) in cycle 8,193 and
-       0x0000_0016 after it, one WATCHDOG vector per run; late write:
-       taken by the accumulator in the abandoned cycle and answered two cycles later, row 0
+       0x0000_0016 after it, one WATCHDOG vector per run; late write: step 0's request
+       taken 3 cycles after the end of its wait in the measuring self-test, then taken by the
+       accumulator in the abandoned cycle and answered two cycles later, row 0
        then 0x0000_0012 with syndrome 0x07 in slice 0; an answer in cycle 8,191 gives 0x0000_3F02 and one in cycle 8,192
        0x0000_0006; every self-test after a timeout 0x0000_3F02; 768 records exact
      - as specified
@@ -1281,6 +1312,23 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        ``DEADLINE_MISSES`` 2, RESULT_OVERFLOW set; 2,089 events cleared by the two stopped
        scans, the invariant exact for the rest
      - every pixel one record or one count
+   * - ``test-top-maint_throughput``
+     - 29,124 host reads of bank 7 (pixel 9 word 16, the one-bin word, and pixels 127, 122
+       and 117), 14,667 under the uniform stream and 14,457 under the one-bin stream, every
+       one inside the bounds of its word; worst 26 cycles from the GO setup edge to the setup
+       edge of the read that saw DONE, worst 23 cycles from the take to the response; 0
+       drops of 900,000 events in each stream, 895,905 clipped in the one-bin stream;
+       invariant exact, 512 records exact
+     - no drop in either stream, 26 and 24 cycles
+   * - ``test-top-sweep_queued``
+     - frame timestamp 16,377, so the records were 16,391 ticks old at the sweep; 34 records
+       taken before it, 1 of them committed and sent, 33 held in the store, of which the
+       commit point can have dropped 10 for age before the mark; 94 records after it, 92 of
+       them marked by the estimator, none sent; ``RING_DROP_AGE`` 127, ``RING_DROP_FULL`` and
+       ``RING_DROP_FIFO`` 0; ``SWEEPS`` 1; ``SWEEP_MARKED`` 62 against at least 34 table
+       entries and 23 queued records; 128 entries read, none with data;
+       ``cover_sweep_queued_record`` hit once (its data file read with ``verilator_coverage``)
+     - a marked record is never sent
 
 Run time
 ~~~~~~~~
@@ -1532,7 +1580,8 @@ frame in the fine estimator.
    * - sweep marks a queued record, a table entry, a held frame timestamp
      - ``cover_sweep_queued_record``, ``cover_sweep_table_entry``,
        ``cover_sweep_frame_timestamp``
-     - none for ``cover_sweep_queued_record`` (known missed)
+     - ``cover_sweep_queued_record`` by ``test-top-sweep_queued`` alone (run on its own, after
+       that ``.ci/run``); the other two as in that run
      - any
    * - each self-test pass bit
      - ``cover_selftest_pass_0`` to ``cover_selftest_pass_5``
@@ -1551,9 +1600,9 @@ frame in the fine estimator.
      - 0, 1, 2
 
 The third column comes from the data files of one ``.ci/run`` of this version: the tests
-whose runs hit every property of the row, the most hits first. One point,
-``cover_sweep_queued_record``, was hit by no test, and ``make coverage`` lists it as known
-missed (Coverage below).
+whose runs hit every property of the row, the most hits first. In that run one point,
+``cover_sweep_queued_record``, was hit by no test. ``test-top-sweep_queued`` was written for
+it afterwards and hits it once, which its own data file shows.
 
 Known failures
 --------------
@@ -1650,14 +1699,16 @@ than its request. An answer given in the last cycle of the bound is driven by fo
 self-test's ``maint_rsp_valid_i`` high for that one cycle.
 
 The late write needs a request that the accumulator takes in the abandoned cycle. The
-Registers document does not say how many cycles after the wait for the host step 0 sends
-its request, so the test releases ``host_maint_busy_i`` three cycles before the abandoned
-cycle, which is what the present self-test needs, and then checks on the nets between the
-units that the request was taken no later than the abandoned cycle and answered after it.
-The test fails if it was not. The late answer of the host case is a one-cycle force of the
-host logic's ``maint_rsp_valid_i``, and the accumulator's response bus then still holds the
-answer to the timed-out read, so a late answer that was taken would change the data
-registers.
+Registers document does not say how many cycles after the wait for the host step 0 sends its
+request, so the test measures it first. A self-test is held in that wait for 100 cycles, and
+the cycles from the release of ``host_maint_busy_i`` to the take of step 0's request on the
+nets between the units are counted. The held self-test is then released that many cycles
+before its abandoned cycle, and the test checks on the same nets that the request was taken
+no later than the abandoned cycle and answered after it. The test fails if it was not, for
+example if the count depended on the phase of the release. The late answer of the host case
+is a one-cycle force of the host logic's ``maint_rsp_valid_i``, and the accumulator's
+response bus then still holds the answer to the timed-out read, so a late answer that was
+taken would change the data registers.
 
 ``test-top-maint_timeout`` holds the host's answer back at ``u_regs.u_maint.maint_rsp_valid_i``
 as :doc:`registers` (Testing the timeout) prescribes, so every assertion stays on for that
@@ -1852,11 +1903,9 @@ under the package, not under the instance that calls them, so they count to the 
 
 A cover point that no test reaches yet can be listed in ``COVERAGE_KNOWN_MISSED``, with its
 reason in ``COVERAGE_REASON_<point>``, in the same way. The target prints it as
-``KNOWN MISSED``. One point is listed. ``cover_sweep_queued_record`` (a wrap sweep marks a
-record in the result store's queue, its input register or the ring's staging) is missed,
-because no test holds a record there while a sweep passes over it. That needs a record held
-back for a quarter wrap, for example by AWREADY held low, and it is in the known issues of
-the README.
+``KNOWN MISSED``. No point is listed at present. ``cover_sweep_queued_record`` (a wrap
+sweep marks a record in the result store's queue, its input register or the ring's commit
+point) was listed until ``test-top-sweep_queued`` held records there for a quarter wrap.
 
 The figures below come from ``make coverage`` after the ``make test`` of one ``.ci/run`` of
 this version, 79 tests over the three builds.

@@ -149,11 +149,12 @@ target that measured it.
 | No event lost at two events every cycle through a full 400-shot coarse phase | 0 dropped of 900,000 for uniform, one bin, every pixel in one bin, one pixel over all bins, strides 1 to 64, periodic, sunlight and retroreflector (670,681 counted clips); the same zero drops in the small build (retroreflector 674,037 clips) and the wide build (658,170 clips) | `make test-top-throughput`, `make test-top-small-throughput`, `make test-top-wide-throughput` |
 | Coarse-to-fine turnaround for 128 pixels at most 16,384 cycles | 8,229 cycles (a scan started in the last three phases of the port schedule waits for its first slot); after a processing deadline, with the previous frame's fine job starting with its scan stopped: 9,423 and 8,226 cycles | `make test-top-turnaround`, `make test-top-turnaround_late` |
 | Range within 2 mm of the NumPy model on 10,000 single-target pixels | worst 0.573 mm over 10,112 pixels (12,635 returns). 9,974 pixels make every decision as the model does, worst 0.573 mm against it; 33 pixels (64 returns) pass only with the ambient moved one background step (see below), worst 0.524 mm against that model | `make test-fine` |
-| Range of full-block frames against the NumPy model | worst 0.544 mm over 290 pixels, of which 114 pass only with the moved ambient (worst 0.541 mm) and 176 agree with the unmoved model (worst 0.544 mm); small build (4-tick fine bins) worst 0.721 mm over 108 pixels, wide build 0.550 mm over 289. The fine estimator's own small-build cases: worst 0.777 mm | `make test-top-model`, `make test-top-small-model`, `make test-top-wide-model`, `make test-fine` |
+| Range of full-block frames against the NumPy model | worst 0.544 mm over 290 pixels, of which 114 pass only with the moved ambient (worst 0.541 mm) and 176 agree with the unmoved model (worst 0.544 mm); small build (4-tick fine bins) worst 0.732 mm over 184 pixels, wide build 0.550 mm over 289. The fine estimator's own small-build cases: worst 0.777 mm | `make test-top-model`, `make test-top-small-model`, `make test-top-wide-model`, `make test-fine` |
 | A target anywhere in a coarse bin gets its fine record | one target per pixel stepped across a coarse bin in sub-tick steps, the first and last coarse bin of the window included, every record within 2 mm of the NumPy model: 256 records, worst 0.546 mm; small build 160 records, 0.734 mm; wide build 256 records, 0.546 mm | `make test-top-step`, `make test-top-small-step`, `make test-top-wide-step` |
 | Accepted events equal histogram counts plus counted losses, per pixel | exact in every top-level test, including 2,844,000 events into one fine bin (2,695,905 clipped) | `make test-top-clip_fine` and the other top-level tests |
 | Histogram scan | 8,198 cycles for 8,192 words (up to 3 more for a start in phases 13 to 15 of the port schedule); clear of one half 1,025 cycles | `make test-accum` |
 | Maintenance under a two-lane stream into its bank, answered within 24 cycles of being taken (26 from GO to DONE), a running clear included | longest 18 cycles (one-bank stream) and 21 (one-word stream) in the unit test; on an idle port every write answered 2 cycles and every read 5 cycles after the take (512 accesses per build, every bank, all 16 phases); during a clear every grant in the first maintenance slot, the clear one cycle longer per slot taken; at the top level 18 reads under traffic, longest 21 cycles from take to answer and 24 from GO to DONE, every read right and the per-pixel invariant exact | `make test-accum`, `make test-top-maint_stream` |
+| No event lost under back-to-back host maintenance reads to one bank | uniform and one-bin streams, each through a full 400-shot coarse phase at two events every cycle, with 14,667 and 14,457 host reads of four words of the one-bin word's bank: 0 dropped of 900,000 in each, every read inside its word's events, longest 23 cycles from take to answer and 26 from the GO setup to the poll that saw DONE | `make test-top-maint_throughput` |
 | A host maintenance request whose answer never comes | ends after 8,192 cycles of BUSY with DONE and TIMEOUT and one WATCHDOG vector, writes refused while PENDING, a later self-test passes | `make test-top-maint_timeout`, `make test-top-selftest_timeout` |
 | Maintenance writes refused while frames run | `MAINT_CTRL` GO with WRITE (normal and raw) to bank 0 rows 0 and 1,024 in the coarse, gap and fine phases: PSLVERR every time, every record exact against the model, reads in each phase DONE within the bound | `make test-top-maint_write_busy` |
 | No record lost to a slow interconnect | re-grid stream behind the slow interconnect: 1,024 records in the ring, `RING_DROP_FIFO` 0 (12 lost before the record sources waited); AWREADY held low for 20,000 cycles in the fine estimation: 384 records, none lost, each as the model has it | `make test-top-regrid`, `make test-top-awready_stall` |
@@ -166,6 +167,7 @@ target that measured it.
 | The same for the last-good table | 768 single-bit faults read back exact; 6,048 double-bit faults and 42 stuck row address bits (7 bits, 0 and 1, three columns) read CORRUPT; no wrong record read as good. Through `LG_INJECT`: one bit read back exact, two bits and a folded pixel bit read CORRUPT, counted as specified. A wrong record check code under a clean or corrected code reads CORRUPT and is counted in `TABLE_CHECK_ERRORS` | `make test-top-table_inject`, `make test-top-host_lg_inject`, `make test-top-table_check_count` |
 | An unrefreshed table entry reads STALE after its first mark | STALE on every one of 169 reads through five sweeps at `TS_PRESCALE` 0, with reads and self-tests competing | `make test-top-sweep_stale` |
 | No record leaves or reads good beyond its age limit | 896 records with a small `MAX_AGE`: 185 sent, 711 dropped for age (401 marked by the sweep first), every W beat and every table read within its limit | `make test-top-age_long` |
+| A record that waits a quarter wrap in the result store is marked and never sent | AWREADY held low and the records 16,391 ticks old at the sweep: 33 records waited in the queue, the sweep marked at least 23 of them before the commit point could drop them for age, none of the 127 records behind the one committed burst sent, all 127 in `RING_DROP_AGE` | `make test-top-sweep_queued` |
 | Every pixel of an aborted frame gets one record | 6 aborts (backward and forward jumps in each phase), 768 records with cause sequence, both invariants exact across them | `make test-top-abort_phases` |
 | Disable in each phase finishes the last frame | every pixel of the last frame gets one record, the tail ends 16,000 to 18,000 cycles after the end marker; exact records after a calibration change and a self-test | `make test-top-disable_phases` |
 | A stream on one bank loses only counted events and the previous estimation meets its deadline | 109,030 of 144,000 events dropped, all counted; no deadline missed | `make test-top-single_bank` |
@@ -176,7 +178,7 @@ target that measured it.
 | Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | `bmb_seq` of this release clean: 0 unrouted nets, 0 violations, worst setup +485.8 ps (WC) and +1,081.5 ps (BC), worst hold +28.4 ps (WC) and +17.6 ps (BC), 6,315 cells, 821 um^2. Clean layouts of earlier releases: `bmb_peak` (worst setup +319.6 ps, hold +29.1 ps) and `bmb_regs` (+564.4 ps, +37.0 ps). Not met for the other units (known issues) | `make pnr UNIT=bmb_seq` |
 | Every output known after reset from an all-X start, gate level | whole block, netlist of `make synth`: all 6 control outputs (AXI valids and ready, `pready_o`, `pslverr_o`, `irq_o`) and all 19 outputs known 4 cycles after reset, 11 of 19 X before it; `bmb_seq` layout of this release: all 21 outputs (267 bits) known | `make gate-reset-top`, `make gate-reset UNIT=bmb_seq` |
 | Every deliberate test bug killed or proved equivalent, at most two waived by argument | 39 rows: 35 killed, 2 proved equivalent (M0029, M0030), 2 waived by argument (M0008, M0010). M0034 is now killed by the maintenance cases of `make test-accum`. Rerun with `make mutants` on this release: M0012, M0026, M0027, M0028 and M0037 of the result store and M0034 and M0035 of the accumulator, each killed; M0018 of the changed scan only by hand on a copy; the other rows as in the previous release's run | `make mutants`, `make mutant-proofs` |
-| 90% of lines and branches of the RTL, block and each unit, and every cover point of the test plan | block 96.9% of lines and 97.3% of branches; ingress 100.0/100.0, accumulator 97.0/99.5, peak search 100.0/100.0, fine estimator 96.3/94.2, sequencer 99.5/99.3, result store 97.0/100.0, registers 98.2/97.1 (lines/branches %, no exclusion), from 90 of the 91 tests: in that run `test-top-maint_timeout` failed on its own timing before the fix of this release and left no data; every cover point hit but `cover_sweep_queued_record` (known issues) | `make coverage` after `make test` |
+| 90% of lines and branches of the RTL, block and each unit, and every cover point of the test plan | block 96.9% of lines and 97.3% of branches; ingress 100.0/100.0, accumulator 97.0/99.5, peak search 100.0/100.0, fine estimator 96.3/94.2, sequencer 99.5/99.3, result store 97.0/100.0, registers 98.2/97.1 (lines/branches %, no exclusion), from 90 of the 91 tests: in that run `test-top-maint_timeout` failed on its own timing before the fix of this release and left no data; every cover point hit but `cover_sweep_queued_record`, which `make test-top-sweep_queued`, written after that run, hits once in its own run | `make coverage` after `make test`, `make test-top-sweep_queued` |
 | Formal proofs at small sizes: order, nothing lost or duplicated, progress | proved by induction: `bmb_fifo` (depths 1, 3 and 4), `bmb_skid`, one ingress lane (accepted equal forwarded plus dropped), the interrupt queue (order, no loss with room, LOST at a full queue) and the ring writer (pointer moves only on OKAY, no burst across 4 KB or the ring's end, AW and W beat counts agree with W allowed ahead of the AW handshake, at most four outstanding, and no response of an earlier ring moves the pointer or the sent count, with no assumption on ENABLE); the record check code as masked parities equal to the bit-serial CRC-8 for every body; the histogram bank in part: the scan slot (granted in its phase, no wait of 16 cycles), the maintenance slot (the bank's share of the 24-cycle bound), the queue bookkeeping of a tracked row, the ECC path of that row and the word lemmas of the saturating add, by induction; the bank's word properties not proved (known issues) | `make formal`; the ring and record check proofs rerun on this release with `make formal FORMAL_NAMES="ring ring_cover record_check"` |
 | CI within half an hour on eight cores | not met: 3,261 s (54 min) on a fresh clone with an empty HOME: lint 10 s, test 1,789 s (85 tests; the six builds done after 379 s, each top-level compile 540 s of CPU against about 1,800 s before; 11,329 s of test CPU), coverage 7 s, elab 16 s, formal 181 s, mutant-proofs 199 s, and the mutant rows, beside the tests at the lowest priority, ended 3,228 s after the start (39 rows, 6,741 s of CPU). The best whole run so far took 2,898 s, with 33 rows and 79 tests | `.ci/run` |
 
@@ -236,9 +238,6 @@ decision (see the fine estimator's Testbench files section). The range must stil
   16-slot group (bounded model checking past 1,200 s without reaching the crossing) and a
   LOST bit not set at a full interrupt queue (only the induction step fails, because 16
   entries take more steps than the base case).
-- The cover point `cover_sweep_queued_record` (a wrap sweep marking a record that waits in
-  the result store) is hit by no test, because no test holds a record there for a quarter
-  wrap. `make coverage` lists it in `COVERAGE_KNOWN_MISSED`.
 - The ingress is large (about 87,000 cells in `make synth`), mostly the window table with
   four read ports and the loss counters with three update ports.
 - Reads that wait for another unit (LOSS, CONTEXT, `LG` word 0) and writes to idle-only
@@ -262,15 +261,9 @@ decision (see the fine estimator's Testbench files section). The range must stil
   never does, so it turns the design's assertions off for that part. The late host answer
   itself is never driven, and the expiry is checked within three cycles of the edge that
   the Registers document gives.
-- `make test-top-small-model` compares 108 single-target pixels against its minimum of 100,
-  so another seed could fall below the minimum.
 - `make test-top-host_inject` no longer checks that a host `LG_INJECT` is held back while
   `SELFTEST_STATUS.PENDING` is set, because the self-test timeout no longer leaves a long
-  PENDING. The late-write case of `make test-top-selftest_timeout` relies on the self-test
-  issuing its request three cycles after its wait ends, which the Registers document does
-  not state. The test fails if that changes.
-- The design review did not measure the bank queue under back-to-back host maintenance
-  reads to one bank, which take two of every 16 port cycles on top of the scan's two.
+  PENDING.
 - `.ci/run` took 3,261 s (54 min) on an eight-core machine in the previous release, over the
   half hour. This release adds five top-level tests and longer accumulator cases, and its own
   full run had not finished when this README was written, because it shared the machine
