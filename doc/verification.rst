@@ -680,8 +680,8 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
      - :doc:`result_store` (Wrap sweep, Committing records) and :doc:`interface` (Record
        age): the records 16,384 to 16,396 ticks old at the sweep; more records taken before
        the sweep and not committed than the commit point can drop for age before the mark;
-       only the one burst committed before the stall sent, nothing taken after the sweep
-       sent; ``RING_DROP_AGE`` equal to the records not sent with ``RING_DROP_FULL`` and
+       no burst taken while AWREADY is low, at most one burst (16 records) of the records
+       taken before the sweep sent and none taken after it; ``RING_DROP_AGE`` equal to the records not sent with ``RING_DROP_FULL`` and
        ``RING_DROP_FIFO`` 0; ``SWEEP_MARKED`` at least the entries the model marks plus the
        queued records the commit point cannot have dropped first; ``SWEEPS`` as the model
        has it; every entry STALE or as the model holds it; every record equal to the
