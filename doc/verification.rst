@@ -332,8 +332,8 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        128-tick coarse bins, so those of ``two_bin`` abut at both ends of the range. The
        campaigns take one fault per pixel and frame, so the small build's single-bit
        campaign needs three frames per half and its double-bit campaign 44 frames with every
-       pixel faulted. ``test-top-small-model`` runs ten frames, so that about 180
-       single-target pixels reach the model against its minimum of 100.
+       pixel faulted. ``test-top-small-model`` runs ten frames, so that far more than
+       the check's minimum of 100 single-target pixels reach the model.
      - as in the default build
    * - ``test-top-throughput``
      - One full 400-shot coarse phase per stream at two events every cycle, the streams in
@@ -1057,9 +1057,9 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        window, the log exact, ``ECC_UNCORRECTABLE`` 3
      - as specified
    * - ``test-top-small-model``, ``test-top-wide-model``
-     - small: 184 single-target pixels of ten frames, worst range error 0.732 mm, none only
-       on the retry (the 256-tick windows catch more stray counts, so only 184 of the 320
-       records hold at most one return in both). Wide: 289 pixels, worst 0.550 mm, 115 only on the retry. Every retry
+     - small: 184 single-target pixels of ten frames (232 with seed 2, run on its own),
+       worst range error 0.732 mm, none only on the retry (the 256-tick windows catch more
+       stray counts, so only 184 of the 320 records hold at most one return in both). Wide: 289 pixels, worst 0.550 mm, 115 only on the retry. Every retry
        was for a confidence one step apart
      - within 2 mm
    * - ``test-top-small-step``, ``test-top-wide-step``
