@@ -261,14 +261,13 @@
     fail($sformatf("TIMESTAMP %0d not brought to %0d", parked, target));
   endtask
 
-  // A record held in the result store across a wrap sweep. AWREADY is low while the records
+  // Records held in the result store across a wrap sweep. AWREADY is low while the records
   // of the only frame leave the estimator, so all but the first burst wait in the record
-  // queue. The frame starts with the timestamp parked Lead to Lead + ParkWindow ticks short
-  // of a quarter wrap before the next sweep, so its records turn a quarter wrap old just
-  // before the sweep.
-  // The commit point drops an over-age record every cycle from then on, so the queue must
-  // still hold records when the sweep marks it. Those must never be sent, and every record
-  // that is not sent is counted in RING_DROP_AGE.
+  // queue. MAX_AGE is at most 16,383, so the commit point starts dropping them for age at
+  // the same quarter wrap at which the sweep would mark them, one a cycle. We therefore
+  // park the timestamp so that the frame starts Lead to Lead + ParkWindow ticks short of a
+  // quarter wrap before the next sweep, and the queue still holds records when the sweep
+  // marks it. None of them may be sent, and every record not sent counts in RING_DROP_AGE.
   task automatic test_sweep_queued();
     localparam int unsigned Lead = 4;
     localparam int unsigned ParkWindow = 8;
