@@ -167,7 +167,7 @@ target that measured it.
 | The same for the last-good table | 768 single-bit faults read back exact; 6,048 double-bit faults and 42 stuck row address bits (7 bits, 0 and 1, three columns) read CORRUPT; no wrong record read as good. Through `LG_INJECT`: one bit read back exact, two bits and a folded pixel bit read CORRUPT, counted as specified. A wrong record check code under a clean or corrected code reads CORRUPT and is counted in `TABLE_CHECK_ERRORS` | `make test-top-table_inject`, `make test-top-host_lg_inject`, `make test-top-table_check_count` |
 | An unrefreshed table entry reads STALE after its first mark | STALE on every one of 169 reads through five sweeps at `TS_PRESCALE` 0, with reads and self-tests competing | `make test-top-sweep_stale` |
 | No record leaves or reads good beyond its age limit | 896 records with a small `MAX_AGE`: 185 sent, 711 dropped for age (401 marked by the sweep first), every W beat and every table read within its limit | `make test-top-age_long` |
-| A record that waits a quarter wrap in the result store is marked and never sent | AWREADY held low and the records 16,391 ticks old at the sweep: 33 records waited in the queue, the sweep marked at least 23 of them before the commit point could drop them for age, none of the 127 records behind the one committed burst sent, all 127 in `RING_DROP_AGE` | `make test-top-sweep_queued` |
+| A record that waits a quarter wrap in the result store is marked and never sent | AWREADY held low and the records 16,391 ticks old at the sweep: 33 records waited in the queue, of which the commit point can have dropped 10 for age before the mark; `SWEEP_MARKED` 62, at least the 34 table entries and 23 queued records that must have been marked; none of the 127 records behind the one committed burst sent, all 127 in `RING_DROP_AGE` | `make test-top-sweep_queued` |
 | Every pixel of an aborted frame gets one record | 6 aborts (backward and forward jumps in each phase), 768 records with cause sequence, both invariants exact across them | `make test-top-abort_phases` |
 | Disable in each phase finishes the last frame | every pixel of the last frame gets one record, the tail ends 16,000 to 18,000 cycles after the end marker; exact records after a calibration change and a self-test | `make test-top-disable_phases` |
 | A stream on one bank loses only counted events and the previous estimation meets its deadline | 109,030 of 144,000 events dropped, all counted; no deadline missed | `make test-top-single_bank` |
