@@ -1,20 +1,69 @@
 // Formal harness of one histogram bank at a small size, with one tracked row
 
-// The invariants come in three groups, checked in turn by the tasks of bank.sby and by
-// _bank_shadow. A task asserts its own group and assumes the groups before it, which is
+// The invariants come in groups, checked in turn by the tasks of bank.sby and
+// bank_word.sby. A task asserts its own group and assumes groups proved before it, which is
 // sound because those are proved for every reachable state of the same harness.
 `ifdef TASK_CONTROL
 `define CONTROL_CHECK(expr) assert (expr)
 `define ECC_CHECK(expr)
-`define SHADOW_CHECK(expr)
+`define BASE_CHECK(expr)
+`define STEP_CHECK(expr)
+`define WORD_CHECK(expr)
+`define TOTAL_CHECK(expr)
+`define SCAN_CHECK(expr)
 `elsif TASK_ECC
 `define CONTROL_CHECK(expr) assume (expr)
 `define ECC_CHECK(expr) assert (expr)
-`define SHADOW_CHECK(expr)
-`else
+`define BASE_CHECK(expr)
+`define STEP_CHECK(expr)
+`define WORD_CHECK(expr)
+`define TOTAL_CHECK(expr)
+`define SCAN_CHECK(expr)
+`elsif TASK_BASE
+`define LEMMA_ADD
 `define CONTROL_CHECK(expr) assume (expr)
 `define ECC_CHECK(expr) assume (expr)
-`define SHADOW_CHECK(expr) assert (expr)
+`define BASE_CHECK(expr) assert (expr)
+`define STEP_CHECK(expr)
+`define WORD_CHECK(expr)
+`define TOTAL_CHECK(expr)
+`define SCAN_CHECK(expr)
+`elsif TASK_STEP
+`define LEMMA_STEP
+`define CONTROL_CHECK(expr)
+`define ECC_CHECK(expr)
+`define BASE_CHECK(expr) assume (expr)
+`define STEP_CHECK(expr) assert (expr)
+`define WORD_CHECK(expr)
+`define TOTAL_CHECK(expr)
+`define SCAN_CHECK(expr)
+`elsif TASK_WORD
+`define LEMMA_WORD
+`define CONTROL_CHECK(expr)
+`define ECC_CHECK(expr)
+`define BASE_CHECK(expr) assume (expr)
+`define STEP_CHECK(expr) assume (expr)
+`define WORD_CHECK(expr) assert (expr)
+`define TOTAL_CHECK(expr)
+`define SCAN_CHECK(expr)
+`elsif TASK_TOTAL
+`define LEMMA_TOTAL
+`define CONTROL_CHECK(expr)
+`define ECC_CHECK(expr)
+`define BASE_CHECK(expr)
+`define STEP_CHECK(expr)
+`define WORD_CHECK(expr)
+`define TOTAL_CHECK(expr) assert (expr)
+`define SCAN_CHECK(expr)
+`else
+`define LEMMA_SCAN
+`define CONTROL_CHECK(expr) assume (expr)
+`define ECC_CHECK(expr) assume (expr)
+`define BASE_CHECK(expr) assume (expr)
+`define STEP_CHECK(expr) assume (expr)
+`define WORD_CHECK(expr) assume (expr)
+`define TOTAL_CHECK(expr) assume (expr)
+`define SCAN_CHECK(expr) assert (expr)
 `endif
 
 module bmb_bank_formal
@@ -301,7 +350,7 @@ module bmb_bank_formal
   always_comb begin
     push_inc = '0;
     for (int lane = 0; lane < 2; lane++) begin
-      push_track[lane] = push_valid_i[lane] && (push_row_i[lane] == track_row);
+      push_track[lane] = !init_q && push_valid_i[lane] && (push_row_i[lane] == track_row);
       if (push_track[lane]) begin
         for (int c = 0; c < CountersPerWord; c++) begin
           push_inc[c] = push_inc[c] + PendBits'(push_inc_i[lane][c]);
@@ -328,8 +377,7 @@ module bmb_bank_formal
       counted_q <= 1'b0;
     end else if (|push_track) begin
       shadow_q <= model_add(shadow_q, push_inc);
-      pushed_q <= pushed_q + TotalBits'(push_inc[0]) + TotalBits'(push_inc[1])
-          + TotalBits'(push_inc[2]) + TotalBits'(push_inc[3]);
+      pushed_q <= pushed_add(pushed_q, push_inc);
     end
   end
 
@@ -461,18 +509,22 @@ module bmb_bank_formal
   pend_t applied;
   pend_t remaining;
   pend_t arriving;
+  pend_t joint;
   pend_t added_delta;
   pend_t pending_q;
+  logic  track_apply;
 
   assign stored = hold_track ? u_bank.hold_word_q : mem_data;
+  assign track_apply = fix_track || (hold_track && u_bank.absorb);
 
   always_comb begin
     for (int c = 0; c < CountersPerWord; c++) begin
       added_delta[c] = PendBits'(u_bank.add_delta_in[c]);
     end
-    applied = (fix_track || (hold_track && u_bank.absorb)) ? added_delta : '0;
+    applied = track_apply ? added_delta : '0;
     remaining = pend_diff(pending_q, applied);
     arriving = pend_sum(remaining, push_inc);
+    joint = pend_sum(pending_q, push_inc);
   end
 
   // The increments on their way, kept as a sum of their own. It is tied to the stages by an
@@ -485,20 +537,69 @@ module bmb_bank_formal
     end
   end
 
+  // The tracked row's word as the harness follows it. It takes the bank's own add, so that
+  // tying it to the memory and the hold stage needs no arithmetic.
+  word_t base_q;
+  word_t base_next;
+
   always_comb begin
+    if (zero_track) begin
+      base_next = '0;
+    end else if (maint_track) begin
+      base_next = maint_data_i;
+    end else if (track_apply) begin
+      base_next = u_bank.added;
+    end else begin
+      base_next = base_q;
+    end
+  end
+
+  // The word the shadow should equal in the next cycle, taken from this cycle's terms, so
+  // that the step of the shadow compares registers and leaves the add of the next cycle to
+  // an invariant of its own
+  word_t target_q;
+
+  always_ff @(posedge clk_i) begin
+    base_q   <= base_next;
+    target_q <= model_add(base_next, arriving);
+  end
+
+  // Each step of the shadow meets one step of the word in the add of the sum of both. The
+  // add lemma is also stated on the harness's word, which equals the bank's operand there.
+  // The model lemmas hold for any operands, so they are assumed in the reset cycle too. Each
+  // task takes only the lemmas its step needs.
+  always_comb begin
+`ifdef LEMMA_ADD
+    assume (lemma_zero(base_q, applied));
     if (!init_q) begin
       assume (u_bank.added == model_add(u_bank.add_word, added_delta));
-      if (pend_small(pending_q) && pend_small(push_inc)) begin
-        assume (lemma_counters(stored, pending_q, push_inc));
-        assume (lemma_clip(stored[ClipLsb+:ClipBits], overflow(stored, pending_q),
-                           overflow(model_add(stored, pending_q), push_inc)));
-      end
-      if (pend_small(applied) && pend_small(arriving)) begin
-        assume (lemma_counters(stored, applied, arriving));
-        assume (lemma_clip(stored[ClipLsb+:ClipBits], overflow(stored, applied),
-                           overflow(model_add(stored, applied), arriving)));
-      end
+      assume ((u_bank.add_word != base_q) || (added_delta != applied)
+              || (u_bank.added == model_add(base_q, applied)));
     end
+`endif
+`ifdef LEMMA_STEP
+    if (pend_small(pending_q) && pend_small(push_inc)) begin
+      assume (lemma_step(base_q, pending_q, push_inc, target_q, joint));
+    end
+    if (pend_small(applied) && pend_small(arriving)) begin
+      assume (lemma_step(base_q, applied, arriving, base_next, joint));
+    end
+`endif
+`ifdef LEMMA_WORD
+    // Equal operands give equal adds
+    assume ((shadow_q != target_q)
+            || (model_add(shadow_q, push_inc) == model_add(target_q, push_inc)));
+    assume (lemma_zero(shadow_q, push_inc));
+    assume (lemma_zero(base_next, arriving));
+`endif
+`ifdef LEMMA_SCAN
+    assume (lemma_zero(base_q, pending_q));
+`endif
+`ifdef LEMMA_TOTAL
+    if (pend_lane(push_inc)) begin
+      assume (lemma_total(shadow_q, push_inc, pushed_q));
+    end
+`endif
   end
 
   // Properties
@@ -507,13 +608,19 @@ module bmb_bank_formal
       // Nothing lost or counted twice: the stored or held word plus the increments on their
       // way make up the shadow, and the shadow's counters and clip count add up to the
       // increments pushed
+      `BASE_CHECK(base_q == stored);
+      `BASE_CHECK(target_q == model_add(base_q, pending_q));
+      `BASE_CHECK(zero_track || maint_track || (base_next == model_add(base_q, applied)));
+      `BASE_CHECK(!zero_track || (arriving == '0));
+      `BASE_CHECK(pend_small(pending_q) && pend_small(push_inc) && pend_small(applied)
+                  && pend_small(arriving));
+      `STEP_CHECK(zero_track || maint_track
+                  || (model_add(target_q, push_inc) == model_add(base_next, arriving)));
       if (known_q) begin
-        `SHADOW_CHECK(shadow_q[ClipLsb-1:0] == model_add(stored, pending_q)[ClipLsb-1:0]);
-        `SHADOW_CHECK(shadow_q[ClipLsb+:ClipBits]
-                      == model_add(stored, pending_q)[ClipLsb+:ClipBits]);
+        `WORD_CHECK(shadow_q == target_q);
       end
       if (counted_q && !clip_full(shadow_q)) begin
-        `SHADOW_CHECK(word_total(shadow_q) == pushed_q);
+        `TOTAL_CHECK(word_total(shadow_q) == pushed_q);
       end
 
       // A scan read of the row returns the stored word without error, and that word holds
@@ -522,10 +629,10 @@ module bmb_bank_formal
         `CONTROL_CHECK(scan_ret_valid);
         `ECC_CHECK(!scan_ret_error && (scan_ret_data == expect_stored_q[2]));
         if (expect_known_q[2]) begin
-          `SHADOW_CHECK(scan_ret_data == expect_word_q[2]);
+          `SCAN_CHECK(scan_ret_data == expect_word_q[2]);
         end
         if (expect_counted_q[2] && !clip_full(scan_ret_data)) begin
-          `SHADOW_CHECK(word_total(scan_ret_data) == expect_pushed_q[2]);
+          `SCAN_CHECK(word_total(scan_ret_data) == expect_pushed_q[2]);
         end
       end
 
@@ -553,6 +660,7 @@ module bmb_bank_formal
     if (init_q) begin
       assume (mem_check == mem_code);
       assume (shadow_q == mem_data);
+      assume (base_q == mem_data);
       assume (!scan_req_i && !clear_req_i && !maint_req_i && !scan_active_i);
     end
   end
@@ -712,11 +820,11 @@ module bmb_bank_formal
     if (!init_q) begin
       for (int stage = 0; stage < 3; stage++) begin
         if (expect_valid_q[stage] && expect_known_q[stage]) begin
-          `SHADOW_CHECK(expect_word_q[stage] == expect_stored_q[stage]);
+          `SCAN_CHECK(expect_word_q[stage] == expect_stored_q[stage]);
         end
         if (expect_valid_q[stage] && expect_counted_q[stage]
             && !clip_full(expect_word_q[stage])) begin
-          `SHADOW_CHECK(word_total(expect_word_q[stage]) == expect_pushed_q[stage]);
+          `SCAN_CHECK(word_total(expect_word_q[stage]) == expect_pushed_q[stage]);
         end
       end
     end

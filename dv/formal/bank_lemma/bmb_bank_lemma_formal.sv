@@ -32,7 +32,11 @@ module bmb_bank_lemma_formal
     input pend_t                 second_i,
     input logic [ClipBits-1:0]   clip_i,
     input over_t                 first_over_i,
-    input over_t                 second_over_i
+    input over_t                 second_over_i,
+    input over_t                 joint_over_i,
+    input word_t                 middle_i,
+    input pend_t                 joint_i,
+    input logic [TotalBits-1:0]  total_i
 );
 
   localparam int unsigned QueueDepth = 4;
@@ -114,11 +118,30 @@ module bmb_bank_lemma_formal
     if (!init_q) begin
 `ifdef TASK_ADD
       assert (u_bank.added == model_add(u_bank.add_word, added_delta));
+`elsif TASK_NARROW
+      if (pend_lane(first_i)) begin
+        assert (lemma_narrow(word_i, first_i));
+      end
+`elsif TASK_TOTAL
+      if (pend_lane(first_i)) begin
+        assume (lemma_narrow(word_i, first_i));
+        assert (lemma_total(word_i, first_i, total_i));
+      end
+`elsif TASK_STEP
+      // The parts, from the model task
+      if (pend_small(first_i) && pend_small(second_i)) begin
+        assume (lemma_counters(word_i, first_i, second_i));
+        assume (lemma_clip(word_i[ClipLsb+:ClipBits], overflow(word_i, first_i),
+                           overflow(model_add(word_i, first_i), second_i),
+                           overflow(word_i, pend_sum(first_i, second_i))));
+        assert (lemma_step(word_i, first_i, second_i, middle_i, joint_i));
+      end
+      assert (lemma_zero(word_i, first_i));
 `else
       if (pend_small(first_i) && pend_small(second_i)) begin
         assert (lemma_counters(word_i, first_i, second_i));
       end
-      assert (lemma_clip(clip_i, first_over_i, second_over_i));
+      assert (lemma_clip(clip_i, first_over_i, second_over_i, joint_over_i));
 `endif
     end
   end
