@@ -127,14 +127,21 @@ mutant-proofs:
 	  --build $(BUILD)/mutant_proofs --yosys $(YOSYS) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
 # Formal proofs: every SymbiYosys proof under dv/formal, FORMAL_JOBS at a time, or the ones in
-# FORMAL_NAMES (doc/formal.rst)
+# FORMAL_NAMES (doc/formal.rst). FORMAL_TASKS limits the solver processes of each proof.
 FORMAL_JOBS  ?= $(NPROC)
 FORMAL_NAMES ?=
+FORMAL_TASKS ?= 0
 
 .PHONY: formal
 formal:
 	TMPDIR=/tmp $(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) \
-	  $(FORMAL_NAMES)
+	  --sby-jobs $(FORMAL_TASKS) $(FORMAL_NAMES)
+
+# Deliberate test bug of the interrupt queue proof, checked by bounded model checking on a
+# copy of the RTL. It passes when the fault is caught (doc/formal.rst, Fault checks)
+.PHONY: formal-lost-fault
+formal-lost-fault:
+	TMPDIR=/tmp $(PYTHON) dv/formal/irq_queue/lost_fault.py --build $(BUILD)/formal
 
 clean:
 	rm -rf $(BUILD)

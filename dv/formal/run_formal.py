@@ -35,7 +35,7 @@ def tasks(path):
             if line.strip() and not line.lstrip().startswith("#")]
 
 
-def prove(name, build, timeout):
+def prove(name, build, timeout, sby_jobs):
     config = os.path.join(FORMAL, name, name + ".sby")
     work = os.path.join(build, name)
     log_path = os.path.join(build, name + ".log")
@@ -44,7 +44,8 @@ def prove(name, build, timeout):
     start = time.monotonic()
     # sby runs its solvers as children, so a time-out stops the whole process group
     with open(log_path, "w") as log:
-        proc = subprocess.Popen(["sby", "-f", "--prefix", work, config],
+        jobs = ["-j", str(sby_jobs)] if sby_jobs else []
+        proc = subprocess.Popen(["sby", "-f", *jobs, "--prefix", work, config],
                                 cwd=os.path.dirname(config), stdout=log,
                                 stderr=subprocess.STDOUT, process_group=0)
         try:
@@ -70,6 +71,8 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--sby-jobs", type=int, default=0,
+                        help="solver processes per proof; every task at once when 0")
     parser.add_argument("names", nargs="*", help="proofs to run; every folder when none")
     args = parser.parse_args()
 
@@ -82,7 +85,7 @@ def main():
     os.makedirs(build, exist_ok=True)
     failed = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(prove, name, build, args.timeout) for name in names]
+        futures = [pool.submit(prove, name, build, args.timeout, args.sby_jobs) for name in names]
         for future in concurrent.futures.as_completed(futures):
             name, ok, seconds, message = future.result()
             print(f"==== formal {name}: {'PASS' if ok else 'FAIL'} in {seconds:.0f} s, {message}",
