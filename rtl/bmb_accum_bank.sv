@@ -739,6 +739,51 @@ module bmb_accum_bank
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) track_waiting == track_pending_q);
 
+  // The stored or held word plus the increments on their way make up the shadow, and the
+  // shadow's counters and clip count add up to the increments pushed. The stored word is
+  // the last one the bank wrote to the row, so a fault hook in a macro does not change it.
+  logic [DataBits-1:0] track_written_q;
+  logic [DataBits-1:0] track_stored;
+
+  always_ff @(posedge clk_i) begin
+    if (sram_req && sram_write && (sram_row == track_row)) begin
+      track_written_q <= write_word;
+    end
+  end
+
+  assign track_stored = (hold_valid_q && (hold_row_q == track_row)) ? hold_word_q
+      : track_written_q;
+
+  function automatic logic [DataBits-1:0] model_add_pending(
+      logic [DataBits-1:0] word, logic [CountersPerWord-1:0][7:0] pending);
+    logic [DataBits-1:0] result;
+    longint clip;
+    longint sum;
+    result = word;
+    clip = longint'(word[ClipLsb+:ClipBits]);
+    for (int c = 0; c < CountersPerWord; c++) begin
+      sum = longint'(word[c*CounterBits+:CounterBits]) + longint'(pending[c]);
+      if (sum > longint'(CounterMax)) begin
+        clip += sum - longint'(CounterMax);
+        sum = longint'(CounterMax);
+      end
+      result[c*CounterBits+:CounterBits] = CounterBits'(sum);
+    end
+    if (clip > longint'(ClipMax)) begin
+      clip = longint'(ClipMax);
+    end
+    result[ClipLsb+:ClipBits] = ClipBits'(clip);
+    return result;
+  endfunction
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   track_known_q |->
+                   track_shadow_q == model_add_pending(track_stored, track_pending_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   track_known_q
+                   && track_shadow_q[ClipLsb+:ClipBits] != ClipMax[ClipBits-1:0] |->
+                   word_total(track_shadow_q) == track_pushed_q);
+
   // The hold stage's add agrees with the word model
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    fix_rmw || absorb |-> added == model_add_delta(add_word, add_delta_in));
