@@ -11,8 +11,11 @@ immediate assertions. Yosys reads the sources with ``read_slang -D SYNTHESIS``, 
 modules' own concurrent assertions stay out of the proof. The same properties are also
 written as concurrent SVA at the end of each module, with the shadow and the counters they
 need, and Verilator checks them in every simulation. A full ``make formal NPROC=2`` passed
-all eight proofs in 554 s of wall time, two at a time, the ring writer's (373 s) and the
-histogram bank's (323 s) the longest, with a lint run and an accumulator test beside it.
+all eight proofs of that time in 554 s of wall time, two at a time, the ring writer's
+(373 s) and the histogram bank's (323 s) the longest, with a lint run and an accumulator
+test beside it. The bank's word proof (``bank_word``) was added after that run and has not
+been part of a full run yet. ``FORMAL_TASKS`` limits the solver processes of each proof
+(``sby -j``), where by default every task of a proof starts at once.
 
 Queues
 ------
@@ -106,6 +109,13 @@ Fault checks
 The faults below are deliberate test bugs. Each was applied to a copy of ``rtl/`` outside
 the repository, and the proof was run on the copy with its own ``.sby`` file.
 
+The interrupt queue's LOST fault needs 16 vectors in the queue before a drop, so the base
+case of the induction (10 steps) cannot show it. ``make formal-lost-fault`` applies it to a
+copy of ``bmb_irq_queue.sv`` in the build folder and runs bounded model checking of the same
+harness to depth 24 with ABC (``bmc3``), in about 12 s. The target passes when the check
+fails on the LOST property and prints the step. It is not part of ``make formal`` or CI,
+because a fault check is not a proof of the product.
+
 .. list-table::
    :header-rows: 1
    :widths: 14 46 40
@@ -131,8 +141,9 @@ the repository, and the proof was run on the copy with its own ``.sby`` file.
      - FAIL, order and count, step 6
    * - ``irq_queue``
      - LOST not set by a vector dropped at a full queue
-     - induction step fails (UNKNOWN, which fails ``make formal``). Filling 16 entries takes
-       more steps than the base case of 10, so no trace was found.
+     - FAIL at step 19 by bounded model checking to depth 24, on the LOST property
+       (``!full_drop_q || lost``) and on LOST against its second model. The induction step
+       fails as well.
 
 Ring writer
 -----------
@@ -306,34 +317,42 @@ Histogram bank
 
 One accumulator bank (``bmb_accum_bank`` with its queue, the read-modify-write stages,
 forwarding, in-flight merge, write-back hold, the scan slot and the maintenance slot) is
-proved in ``dv/formal/bank``. The harness ``bmb_bank_formal`` drives the bank as
-``bmb_accum`` does and follows one row, chosen freely by the solver in the first cycle and
-held from then on. The word model it compares against (saturating counters, their overflow
-into a saturating clip count) is in ``bmb_bank_model_pkg``. ``make formal
-FORMAL_NAMES="bank bank_lemma"`` runs it.
+proved in three folders. ``dv/formal/bank`` holds the harness and the control and ecc
+tasks, ``dv/formal/bank_word`` the word properties and ``dv/formal/bank_lemma`` the lemmas
+of the word model. The harness ``bmb_bank_formal`` drives the bank as ``bmb_accum`` does
+and follows one row, chosen freely by the solver in the first cycle and held from then on.
+The word model it compares against (saturating counters, their overflow into a saturating
+clip count) is in ``bmb_bank_model_pkg``. ``make formal FORMAL_NAMES="bank bank_word
+bank_lemma"`` runs all of it.
 
 The bank is built with 2 pixels, 32 coarse bins, 16 fine bins and 6-bit counters, so it has
 four rows of 46-bit words, each stored as two slices of 23 data bits and 7 check bits. The
 queue has 4 entries. The clip count keeps its 22 bits, and the 4-bit phase counter, the slot
-phases and the read blocks are those of ``bmb_accum``. The SRAM model is a flop array, and
-the script maps it to flops (``memory_map``), because the solver handles the array far
-worse. The bank's tasks run on bitwuzla, because yices did not decide the ecc group in five
-minutes (it has to see that two copies of the code's XOR trees agree).
+phases and the read blocks are those of ``bmb_accum``. This is the smallest bank the RTL
+builds. The saturating add compares the counter bits above its 5-bit delta field
+(``headroom[CounterBits-1:DeltaBits]``), so a counter needs at least 6 bits, and the clip
+width and the 16-cycle port schedule are constants of ``bmb_pkg`` and ``bmb_accum``. No
+parameter was added for the proof. The SRAM model is a flop array, and the script maps it to flops (``memory_map``),
+because the solver handles the array far worse. The bank's tasks run on bitwuzla, because
+yices did not decide the ecc group in five minutes (it has to see that two copies of the
+code's XOR trees agree).
 
 Properties
 ~~~~~~~~~~
 
-The invariants fall into three groups. Each task asserts one group and assumes the groups
-proved before it. That is sound because those groups hold in every reachable state of the
-same harness.
+The invariants fall into seven groups. Each task asserts one group and assumes the groups
+proved before it that its step needs. That is sound because those groups hold in every
+reachable state of the same harness, and no group assumes one proved after it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 82
+   :widths: 14 14 72
 
    * - Group
+     - Assumes
      - What is asserted
    * - control
+     - none
      - A scan request in phase 0 is granted, and no scan request waits 15 cycles. A
        maintenance request that has waited since phase 4 is granted in phase 8, and no
        maintenance request waits 19 cycles. For the tracked row, the increments held in the
@@ -343,34 +362,60 @@ same harness.
        invariants of the queue (count, pointers, head register, registered compares, one
        open entry per row) and of the read blocks hold.
    * - ecc
+     - control
      - The tracked row's stored code is valid. While the row is read by the pipeline, the
        read, syndrome and correct stages carry exactly the stored word with a zero syndrome
        and no error flag. A scan read of the row returns the word stored at its grant,
        without error.
-   * - shadow
-     - The stored or held word plus the increments on their way equals the shadow, a copy
-       of the row that takes every push through the word model. A scan read of the row
-       returns the shadow of its grant, and its counters plus clip count equal the increments
-       pushed since the row was zeroed, unless the clip count is saturated.
+   * - base
+     - control, ecc
+     - The harness's copy of the row (``base_q``) equals the stored or held word. It takes
+       the bank's own add result when the row's increments are added, zero on a clear or
+       scan write and the data of a maintenance write. In every cycle without such a write,
+       its next value is the model add of the increments the bank adds in this cycle, and a
+       zeroing write finds no increment of the row on its way. ``target_q``, the model add
+       of the next word and the next increments on their way, equals the model add of the
+       word and the increments on their way one cycle later.
+   * - step
+     - base
+     - In every cycle without a clear, scan or maintenance write of the row, the model add
+       of this cycle's push to ``target_q`` equals the model add of the increments on their
+       way in the next cycle to the next word.
+   * - word
+     - base, step
+     - The shadow, a copy of the row that takes every push through the word model, equals
+       ``target_q``, so the stored or held word plus the increments on their way equals the
+       shadow.
+   * - total
+     - none
+     - The shadow's counters plus clip count equal the increments pushed since the row was
+       zeroed, unless the clip count is saturated.
+   * - scan
+     - all
+     - A scan read of the row returns the shadow of its grant (a scan read sees every
+       increment pushed before its grant), and its counters plus clip count equal the
+       increments pushed since the row was zeroed, unless the clip count is saturated.
 
-Only the control and ecc groups are proved. The shadow group is kept in
-``dv/formal/_bank_shadow``, which ``make formal`` leaves out (``run_formal.py`` skips
-folders whose names start with ``_``). k-induction of it at depth 3 stayed at step 2 of
-both the base case and the induction step until it was stopped after 300 s with bitwuzla
-(yices did no better in the minute it ran), and bounded model checking from reset reached
-step 5 in 40 s and went no further in the next minute, far from the 41 steps that the push
-stage, the queue, the pipeline and two slot periods need. Its two word comparisons alone
-(counters, clip count) pass bounded model checking to depth 3 in 5 s and 6 s, but together
-they did not close by induction in four minutes. So "a scan read sees every earlier increment" and "counters plus clip count
-equal the increments pushed" are still checked only by the concurrent assertions of the
-bank in simulation, on the row that each bank picks per run.
+An earlier form of the harness compared the shadow with the model add of the stored word
+and the increments on their way directly, with the word lemmas assumed on the stored word.
+k-induction of it at depth 3 stayed at step 2 past 300 s, and bounded model checking from
+reset reached step 5 of the 41 that the push stage, the queue, the pipeline and two slot
+periods need. The solver had to see that the model add of the next cycle's registers equals
+the model adds of this cycle's terms, which are different circuits of the same values. We
+now give it each such step in a form it can match term for term. ``target_q`` registers the
+model add of this cycle's terms, and the base group ties it to the next cycle's registers
+once, with no lemma in the way. The lemma instances take the harness's own terms as
+operands, with the word after the first add and the sum of the increments passed in, and
+the step group states the add of this cycle's push as an invariant of its own. With that,
+each of the five word tasks closes by induction at depth 1.
 
 Lemmas
 ~~~~~~
 
 Comparing two applications of the word model with one application of their sum is hard for
 the solver as a whole and easy in parts. ``dv/formal/bank_lemma`` proves the parts on their
-own, and the bank harness assumes them for the operands of each step.
+own, and the bank harness assumes them for the operands of each step. The step, narrow and
+total tasks assume the lemmas of the model and narrow tasks, which hold for every operand.
 
 .. list-table::
    :header-rows: 1
@@ -384,8 +429,24 @@ own, and the bank harness assumes them for the operands of each step.
    * - model
      - For any word and any two increments of at most 63 per counter, the counters of two
        model adds equal those of one add of the sum, and the two overflows add up to the
-       overflow of the sum. For any clip count and two overflows whose sum fits 10 bits,
-       two saturating adds equal one.
+       overflow of the sum. For any clip count and three overflows, where the first two add
+       up to the third, two saturating adds of the first two equal one of the third.
+   * - step
+     - For any word, two increments of at most 63 per counter, a middle word equal to the
+       model add of the first and a joint increment equal to their sum, the model add of the
+       second to the middle word equals the model add of the joint increment to the word. A
+       model add of zero leaves a word as it is.
+   * - narrow
+     - For any word and increments of at most 2 per counter, the counter sum after a model
+       add plus its overflow equals the counter sum before plus the increments.
+   * - total
+     - For the same operands, a full clip count stays full, and an add that leaves the clip
+       count below full raises the word's total (clip count plus counters) by the
+       increments.
+
+The narrow and total lemmas are stated for at most 2 per counter, one lane's request,
+because the shadow never takes more in a cycle. For increments of up to 63, the narrow
+lemma was still open after two minutes with each of yices, boolector and bitwuzla.
 
 Assumptions
 ~~~~~~~~~~~
@@ -399,7 +460,8 @@ Every input is free in every cycle unless a rule below binds it.
    * - Source
      - Rule
    * - Reset
-     - ``rst_ni`` is low in the first cycle only.
+     - ``rst_ni`` is low in the first cycle only. Like the bank in reset, the shadow takes
+       no push in that cycle.
    * - Lanes
      - At most 2 per counter in a request, as the lane merge makes them. Two requests of a
        cycle name different rows. No more requests than ``queue_count_o`` leaves room for,
@@ -416,49 +478,63 @@ Every input is free in every cycle unless a rule below binds it.
 Results
 ~~~~~~~
 
-Run times are wall times of ``make formal NPROC=2``, with the other proofs, a lint run and
-an accumulator test build beside it. SymbiYosys runs the two tasks of each folder side by
-side, so ``bank`` took 323 s and ``bank_lemma`` 97 s.
+Control and ecc are proved by k-induction at depth 3, the word tasks and the lemmas at depth
+1, so each property holds in every reachable state, not only up to a bounded depth. The
+figures are wall times of ``make formal FORMAL_NAMES="bank_word bank_lemma bank"
+FORMAL_JOBS=1 FORMAL_TASKS=2 NPROC=2``, one proof at a time and two solver processes each,
+on a machine shared with other builds at a load average of about 40 on eight cores. With
+``FORMAL_TASKS=2`` the tasks of a folder queue behind each other, so a task's time includes
+its wait. Yosys and the start of each solver took minutes at that load. The run time on one
+free core was not measured, so the limit of five minutes per proof on one core is not shown
+to be met.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 14 22 46
+   :widths: 24 16 14 46
 
-   * - Task
+   * - Proof and tasks
      - Mode, depth
      - Result
      - Run time
-   * - ``bank`` control
+   * - ``bank`` control, ecc
      - induction, 3
-     - PASS
-     - 322 s
-   * - ``bank`` ecc
-     - induction, 3
-     - PASS
-     - 25 s
-   * - ``bank_lemma`` add and model
+     - ecc PASS, control still running when this was written
+     - ecc 141 s, control over 5 minutes (322 s in an earlier ``make formal NPROC=2``)
+   * - ``bank_word`` base, step, word, total, scan
      - induction, 1
      - PASS
-     - 6 s and 96 s
-   * - ``_bank_shadow``
-     - induction, 3
-     - not decided, not in ``make formal``
-     - stopped after 300 s
+     - 1,085 s for the folder
+   * - ``bank_lemma`` add, model, step, narrow, total
+     - induction, 1
+     - PASS
+     - 829 s for the folder, the model task 330 s of it
 
-The scan and maintenance slot properties, the queue bookkeeping of the tracked row, the add
-lemma and the shadow properties are also concurrent assertions at the end of
-``bmb_accum_bank``, the row ones on a row that each bank picks per run, so ``make
-test-accum`` and every top-level test check them. The ECC path of the ecc group is stated
-only in the harness, because simulation injects errors into the rows it reads.
+The bank's concurrent assertions state the same word properties on a row that each bank
+picks per run, so ``make test-accum`` and every top-level test check them. They read "a scan
+read of the row returns the shadow of its grant" and "its counters plus clip count equal the
+increments pushed since the row was zeroed, unless the clip count is saturated", as the
+scan group does. Two differences follow from what simulation does. The assertions skip a
+read that returns an error, because the tests inject errors, and the harness proves instead
+that the tracked row's reads have none. The simulation's shadow starts at the first clear or
+scan write of the row, and the harness's at reset from the row's first contents. Beside
+them, the bank asserts that its shadow equals the model add of the stored or held word and
+the increments on their way (the word group, with the stored word taken from the bank's own
+last write of the row), and that the shadow's counters plus clip count equal the increments
+pushed (the total group). These two were added with the word proof, are clean in
+``make lint``, and have not yet been run by a simulation. The scan and maintenance slot
+properties, the queue bookkeeping of
+the tracked row and the add lemma are concurrent assertions there too. The ECC path of the
+ecc group is stated only in the harness, because simulation injects errors into the rows it
+reads.
 
 Deliberate faults
 ~~~~~~~~~~~~~~~~~
 
 To show that the proof can fail, these deliberate test bugs were applied by hand to a copy
 of the RTL outside the repository and checked with the task named. Each failed, but only in
-the induction step (at depth 3), so the counterexample is a trace from a state the solver
-chose, not from reset. Bounded model checking from reset was too slow to reach the slots
-in the time we had. The faults are not part of the product or of ``make formal``.
+the induction step, so the counterexample is a trace from a state the solver chose, not
+from reset. Bounded model checking from reset was too slow to reach the slots in the time
+we had. The faults are not part of the product or of ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -477,3 +553,9 @@ in the time we had. The faults are not part of the product or of ``make formal``
    * - The syndrome folds the wrong row in (``read_row_i`` taken from the port's row of
        this cycle)
      - ecc fails in 14 s
+   * - The hold stage keeps its word when it absorbs a request (``hold_word_q`` loads only
+       from the correct stage), so the absorbed increments are lost
+     - base fails in 35 s, on the harness's copy of the row against the held word
+   * - The clip count's upper bits miss the carry of its lower bits (``clip_high`` not
+       incremented in ``add_saturating``)
+     - ``bank_lemma`` add fails in 7 s

@@ -177,7 +177,7 @@ target that measured it.
 | Every output known after reset from an all-X start, gate level | whole block, netlist of `make synth`: all 6 control outputs (AXI valids and ready, `pready_o`, `pslverr_o`, `irq_o`) and all 19 outputs known 4 cycles after reset, 11 of 19 X before it; `bmb_seq` layout of this release: all 21 outputs (267 bits) known | `make gate-reset-top`, `make gate-reset UNIT=bmb_seq` |
 | Every deliberate test bug killed or proved equivalent, at most two waived by argument | 39 rows: 35 killed, 2 proved equivalent (M0029, M0030), 2 waived by argument (M0008, M0010). M0034 is now killed by the maintenance cases of `make test-accum`. Rerun with `make mutants` on this release: M0012, M0026, M0027, M0028 and M0037 of the result store and M0034 and M0035 of the accumulator, each killed; M0018 of the changed scan only by hand on a copy; the other rows as in the previous release's run | `make mutants`, `make mutant-proofs` |
 | 90% of lines and branches of the RTL, block and each unit, and every cover point of the test plan | block 96.9% of lines and 97.3% of branches; ingress 100.0/100.0, accumulator 97.0/99.5, peak search 100.0/100.0, fine estimator 96.3/94.2, sequencer 99.5/99.3, result store 97.0/100.0, registers 98.2/97.1 (lines/branches %, no exclusion), from 90 of the 91 tests: in that run `test-top-maint_timeout` failed on its own timing before the fix of this release and left no data; every cover point hit but `cover_sweep_queued_record` (known issues) | `make coverage` after `make test` |
-| Formal proofs at small sizes: order, nothing lost or duplicated, progress | proved by induction: `bmb_fifo` (depths 1, 3 and 4), `bmb_skid`, one ingress lane (accepted equal forwarded plus dropped), the interrupt queue (order, no loss with room, LOST at a full queue) and the ring writer (pointer moves only on OKAY, no burst across 4 KB or the ring's end, AW and W beat counts agree with W allowed ahead of the AW handshake, at most four outstanding, and no response of an earlier ring moves the pointer or the sent count, with no assumption on ENABLE); the record check code as masked parities equal to the bit-serial CRC-8 for every body; the histogram bank in part: the scan slot (granted in its phase, no wait of 16 cycles), the maintenance slot (the bank's share of the 24-cycle bound), the queue bookkeeping of a tracked row, the ECC path of that row and the word lemmas of the saturating add, by induction; the bank's word properties not proved (known issues) | `make formal`; the ring and record check proofs rerun on this release with `make formal FORMAL_NAMES="ring ring_cover record_check"` |
+| Formal proofs at small sizes: order, nothing lost or duplicated, progress | proved by induction: `bmb_fifo` (depths 1, 3 and 4), `bmb_skid`, one ingress lane (accepted equal forwarded plus dropped), the interrupt queue (order, no loss with room, LOST at a full queue) and the ring writer (pointer moves only on OKAY, no burst across 4 KB or the ring's end, AW and W beat counts agree with W allowed ahead of the AW handshake, at most four outstanding, and no response of an earlier ring moves the pointer or the sent count, with no assumption on ENABLE); the record check code as masked parities equal to the bit-serial CRC-8 for every body; the histogram bank at its smallest build (four rows, a queue of 4, 6-bit counters): the scan slot (granted in its phase, no wait of 16 cycles), the maintenance slot (the bank's share of the 24-cycle bound), the queue bookkeeping of a tracked row, the ECC path of that row, the word lemmas of the saturating add and the word properties (a scan read of the row returns every increment pushed before its grant, and counters plus clip count equal the increments pushed), by induction | `make formal`; the ring and record check proofs rerun on this release with `make formal FORMAL_NAMES="ring ring_cover record_check"`, the bank's with `make formal FORMAL_NAMES="bank_word bank_lemma bank" FORMAL_JOBS=1 FORMAL_TASKS=2` |
 | CI within half an hour on eight cores | not met: 3,261 s (54 min) on a fresh clone with an empty HOME: lint 10 s, test 1,789 s (85 tests; the six builds done after 379 s, each top-level compile 540 s of CPU against about 1,800 s before; 11,329 s of test CPU), coverage 7 s, elab 16 s, formal 181 s, mutant-proofs 199 s, and the mutant rows, beside the tests at the lowest priority, ended 3,228 s after the start (39 rows, 6,741 s of CPU). The best whole run so far took 2,898 s, with 33 rows and 79 tests | `.ci/run` |
 
 The accuracy comparison accepts a record that matches the model with the ambient moved by
@@ -222,20 +222,15 @@ decision (see the fine estimator's Testbench files section). The range must stil
   `make gate-reset-top` passes on the netlist. The gate build checks the records against
   the model but not the channels inside the block (Synthesis document, Gate-level runs of
   the whole block).
-- The histogram bank's word properties, that a scan read sees every increment of its row
-  and that counters plus clip count equal the increments pushed, are not proved. k-induction
-  stays at step 2 past 300 s and bounded checking from reset reaches step 5 of the 41 that
-  the pipeline, queue and two slot periods need (`dv/formal/_bank_shadow`, which
-  `make formal` does not run). The scan and maintenance slots, the tracked row's queue
-  bookkeeping, the ECC path and the word lemmas are proved (Formal proofs document,
-  Histogram bank). The word properties run as assertions in every simulation of the
-  accumulator.
+- The histogram bank's proofs hold for the smallest bank the RTL builds (four rows, a queue
+  of 4 entries, 6-bit counters) and without ECC injection or raw maintenance writes, which
+  only the unit tests cover. The lemmas on the word's total are proved for at most 2 per
+  counter in a cycle, which is all the shadow takes (Formal proofs document, Histogram
+  bank).
 - The bank proofs use the bitwuzla solver. `.ci/run` installs nothing for it and relies on
   the copy that comes with the tools; a machine without it fails `make formal`.
-- Two deliberate faults of the proofs were not shown to fail: a burst that ignores its
-  16-slot group (bounded model checking past 1,200 s without reaching the crossing) and a
-  LOST bit not set at a full interrupt queue (only the induction step fails, because 16
-  entries take more steps than the base case).
+- One deliberate fault of the proofs was not shown to fail: a burst that ignores its 16-slot
+  group (bounded model checking past 1,200 s without reaching the crossing).
 - The cover point `cover_sweep_queued_record` (a wrap sweep marking a record that waits in
   the result store) is hit by no test, because no test holds a record there for a quarter
   wrap. `make coverage` lists it in `COVERAGE_KNOWN_MISSED`.
