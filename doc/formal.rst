@@ -498,8 +498,8 @@ to be met.
      - Run time
    * - ``bank`` control, ecc
      - induction, 3
-     - ecc PASS, control still running when this was written
-     - ecc 141 s, control over 5 minutes (322 s in an earlier ``make formal NPROC=2``)
+     - PASS
+     - 361 s for the folder, control 358 s and ecc 110 s of it
    * - ``bank_word`` base, step, word, total, scan
      - induction, 1
      - PASS
