@@ -226,7 +226,10 @@ decision (see the fine estimator's Testbench files section). The range must stil
   of 4 entries, 6-bit counters) and without ECC injection or raw maintenance writes, which
   only the unit tests cover. The lemmas on the word's total are proved for at most 2 per
   counter in a cycle, which is all the shadow takes (Formal proofs document, Histogram
-  bank).
+  bank). With `make formal FORMAL_NAMES="bank_word bank_lemma bank" FORMAL_JOBS=1
+  FORMAL_TASKS=2` on a machine at a load average of about 40, the three folders took
+  1,085 s, 829 s and 361 s of wall time. Their time on one free core was not measured, so
+  the limit of five minutes per proof on one core is not shown to be met.
 - The bank proofs use the bitwuzla solver. `.ci/run` installs nothing for it and relies on
   the copy that comes with the tools; a machine without it fails `make formal`.
 - One deliberate fault of the proofs was not shown to fail: a burst that ignores its 16-slot
