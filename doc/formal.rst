@@ -448,6 +448,13 @@ The narrow and total lemmas are stated for at most 2 per counter, one lane's req
 because the shadow never takes more in a cycle. For increments of up to 63, the narrow
 lemma was still open after two minutes with each of yices, boolector and bitwuzla.
 
+Two assumptions of the harness are not instances of a lemma task but follow from one by
+putting equal operands in. The add lemma is also stated with ``base_q`` in place of the
+bank's operand, under the condition that the two are equal, and the word task assumes that
+the model adds of a push to ``shadow_q`` and to ``target_q`` are equal when the two words
+are. Both hold for any function, so they add no fact about the model. They only spare the
+solver from proving two copies of the same adder equal.
+
 Assumptions
 ~~~~~~~~~~~
 
