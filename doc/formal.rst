@@ -452,8 +452,9 @@ Two assumptions of the harness are not instances of a lemma task but follow from
 putting equal operands in. The add lemma is also stated with ``base_q`` in place of the
 bank's operand, under the condition that the two are equal, and the word task assumes that
 the model adds of a push to ``shadow_q`` and to ``target_q`` are equal when the two words
-are. Both hold for any function, so they add no fact about the model. They only spare the
-solver from proving two copies of the same adder equal.
+are. The first follows from the add lemma and the second holds for any function, so
+neither adds a fact about the model. They only spare the solver from proving two copies of
+the same adder equal.
 
 Assumptions
 ~~~~~~~~~~~
