@@ -529,9 +529,9 @@ them, the bank asserts that its shadow equals the model add of the stored or hel
 the increments on their way (the word group, with the stored word taken from the bank's own
 last write of the row), and that the shadow's counters plus clip count equal the increments
 pushed (the total group). These two were added with the word proof. They are clean in
-``make lint`` and pass in the three builds of the accumulator test (``make accum-run-0``,
-``accum-run-1`` and ``accum-run-2``, runs of ``make test-accum``). The soak and the
-top-level tests have not run them yet. The scan and maintenance slot properties, the queue bookkeeping of
+``make lint`` and pass in every run of ``make test-accum`` (``accum-run-0`` to
+``accum-run-2`` and ``soak-accum``, run one by one). The top-level tests have not run them
+yet. The scan and maintenance slot properties, the queue bookkeeping of
 the tracked row and the add lemma are concurrent assertions there too. The ECC path of the
 ecc group is stated only in the harness, because simulation injects errors into the rows it
 reads.
