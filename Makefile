@@ -139,11 +139,16 @@ formal:
 clean:
 	rm -rf $(BUILD)
 
-# ASAP7 synthesis of the default build through the OpenROAD flow in FLOW_HOME, then OpenSTA
-# at the slow corner; the summary goes to $(BUILD)/synth/synth_report.txt
+# ASAP7 synthesis through the OpenROAD flow in FLOW_HOME, then OpenSTA at the slow corner.
+# SYNTH_BUILD picks the default build (summary in $(BUILD)/synth/synth_report.txt) or the
+# small one for the gate-level runs ($(BUILD)/synth_small).
+SYNTH_BUILD ?= default
+SYNTH_SUFFIX = $(if $(filter small,$(SYNTH_BUILD)),_small)
+SYNTH_DIR    = $(BUILD)/synth$(SYNTH_SUFFIX)
+
 .PHONY: synth
 synth:
-	syn/synth.sh $(RTL) $(BUILD)/synth
+	syn/synth.sh $(RTL) $(SYNTH_DIR) $(SYNTH_BUILD)
 
 # Layout of each unit through the OpenROAD flow, from synthesis to detailed routing, with
 # timing at the slow and the fast corner. UNIT picks one unit, otherwise every unit in
@@ -177,26 +182,31 @@ gate-reset:
 
 # Gate-level runs of the whole block on the netlist of make synth (outside CI): top-level
 # tests in Verilator (GATE_TESTS, with the testbench's gate build, BMB_GATE) and the reset
-# check in Icarus, which must leave every control output known
-GATE_NETLIST ?= $(BUILD)/synth/flow/results/asap7/bmb_tcspc/base/1_2_yosys.v
+# check in Icarus, which must leave every control output known. SYNTH_BUILD=small runs
+# both on the small build's netlist.
+GATE_NETLIST ?= $(SYNTH_DIR)/flow/results/asap7/bmb_tcspc/base/1_2_yosys.v
+GATE_BUILD    = $(if $(filter small,$(SYNTH_BUILD)),1,0)
 GATE_TESTS   ?= smoke
-GATE_JOBS    ?= 4
+GATE_JOBS    ?= 2
 GATE_OPT     ?= -O1
+GATE_FLAGS   ?=
 GATE_CONTROL := m_axi_awvalid_o m_axi_wvalid_o m_axi_bready_o pready_o pslverr_o irq_o
 
 GATE_SIM = VERILATOR=$(VERILATOR) PYTHON=$(PYTHON) JOBS=$(GATE_JOBS) OPT=$(GATE_OPT) \
-           SEED=$(TB_TOP_SEED) syn/gate_sim.sh
+           FLAGS="$(GATE_FLAGS)" SEED=$(TB_TOP_SEED) syn/gate_sim.sh
 
 .PHONY: gate-sim gate-sim-rtl gate-reset-top
 gate-sim:
-	$(GATE_SIM) $(GATE_NETLIST) $(BUILD)/gate_sim $(GATE_TESTS)
+	BUILD_NUMBER=$(GATE_BUILD) $(GATE_SIM) $(GATE_NETLIST) $(BUILD)/gate_sim$(SYNTH_SUFFIX) \
+	  $(GATE_TESTS)
 
 # The same gate build of the testbench on the RTL, for comparison
 gate-sim-rtl:
-	$(GATE_SIM) $(RTL) $(BUILD)/gate_sim_rtl $(GATE_TESTS)
+	BUILD_NUMBER=$(GATE_BUILD) $(GATE_SIM) $(RTL) $(BUILD)/gate_sim_rtl$(SYNTH_SUFFIX) \
+	  $(GATE_TESTS)
 
 gate-reset-top:
 	$(PYTHON) syn/gate_reset.py --unit bmb_tcspc --netlist $(GATE_NETLIST) \
 	  --cells $(or $(GATE_CELLS),no-cell-models) \
 	  --models dv/models/fakeram7_2048x39.sv dv/models/fakeram7_128x64.sv --include dv/models \
-	  --require $(GATE_CONTROL) --out $(BUILD)/gate_reset/bmb_tcspc
+	  --require $(GATE_CONTROL) --out $(BUILD)/gate_reset/bmb_tcspc$(SYNTH_SUFFIX)

@@ -26,6 +26,12 @@ export ADDITIONAL_LEFS = $(foreach m,$(BMB_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(BMB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
+# make synth SYNTH_BUILD=small synthesizes the whole block at the small build, for the
+# gate-level runs
+ifeq ($(BMB_SYNTH_BUILD),small)
+export VERILOG_TOP_PARAMS = Cfg bmb_pkg::CfgSmall
+endif
+
 # Slow corner (SS, 0.63 V, 100 C) for synthesis. The flow builds LIB_FILES from the
 # corner's cell libraries followed by ADDITIONAL_LIBS.
 export CORNER = WC

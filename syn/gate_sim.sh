@@ -16,6 +16,8 @@ PYTHON=${PYTHON:-python3}
 JOBS=${JOBS:-4}
 SEED=${SEED:-1}
 OPT=${OPT:--O1}
+BUILD_NUMBER=${BUILD_NUMBER:-0}
+read -ra flags <<< "${FLAGS:-}"
 
 fail() {
   echo "gate_sim: FAILED: $*"
@@ -26,6 +28,7 @@ fail() {
 if [ -d "$netlist" ]; then
   [ -f "$netlist/bmb_tcspc.f" ] || fail "no file list in $netlist"
   design=(-F "$netlist/bmb_tcspc.f")
+  defines=()
   echo "gate_sim: the RTL in $netlist in place of a netlist"
 else
   [ -s "$netlist" ] || fail "no netlist $netlist (make synth writes it)"
@@ -47,6 +50,7 @@ else
   done
   echo "gate_sim: $(grep -cE '^\s*[A-Za-z0-9_]+_ASAP7_75t_R ' "$netlist") cells, $(grep -cE '^\s*fakeram7_' "$netlist") macros in $netlist"
   design=(rtl/bmb_pkg.sv "$netlist" "${comb[@]}" "$here/gate_cells.v")
+  defines=(+define+BMB_GATE_NETLIST)
 fi
 
 # Only the named tests are compiled, with what they call
@@ -63,10 +67,11 @@ rm -rf "$out/obj"
 $VERILATOR --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
   -Werror-USERERROR -Werror-USERFATAL -j "$JOBS" -O2 --x-assign unique --x-initial unique \
   -MAKEFLAGS "OPT_FAST=$OPT OPT_GLOBAL=$OPT OPT_SLOW=-O0" \
-  +define+BMB_GATE +incdir+dv/tb +incdir+dv/tests/top +incdir+"$out" \
+  +define+BMB_GATE "${defines[@]}" +incdir+dv/tb +incdir+dv/tests/top +incdir+"$out" \
   "${design[@]}" -F dv/models/models.f \
   dv/model/bmb_ref_pkg.sv dv/tb/bmb_tb_if.sv dv/tb/bmb_tb_pkg.sv dv/tb/bmb_tb_top.sv \
-  --top-module bmb_tb_top -GBuild=0 -Mdir "$out/obj" -o Vtb > "$out/verilator.log" 2>&1
+  "${flags[@]}" --stats --top-module bmb_tb_top -GBuild="$BUILD_NUMBER" -Mdir "$out/obj" \
+  -o Vtb > "$out/verilator.log" 2>&1
 status=$?
 compile=$(( $(date +%s) - start ))
 if [ $status -ne 0 ] || [ ! -x "$out/obj/Vtb" ]; then

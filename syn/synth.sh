@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
-# Synthesizes the default build of bmb_tcspc for ASAP7 with the OpenROAD flow and times the
-# flat netlist at the slow corner in OpenSTA. Usage: syn/synth.sh RTL_FOLDER OUT_FOLDER
+# Synthesizes bmb_tcspc for ASAP7 with the OpenROAD flow and times the flat netlist at the
+# slow corner in OpenSTA. Usage: syn/synth.sh RTL_FOLDER OUT_FOLDER [default|small]
 set -euo pipefail
 
 rtl=$(cd "${1:?RTL folder}" && pwd)
 mkdir -p "${2:?output folder}"
 out=$(cd "$2" && pwd)
 here=$(cd "$(dirname "$0")" && pwd)
+build=${3:-default}
 
 fail() {
   echo "synth: FAILED: $*"
@@ -14,6 +15,10 @@ fail() {
 }
 
 [ -n "${FLOW_HOME:-}" ] && [ -f "$FLOW_HOME/Makefile" ] || fail "FLOW_HOME is not the OpenROAD flow"
+case $build in
+  default|small) ;;
+  *) fail "unknown build $build (default or small)" ;;
+esac
 for tool in yosys openroad sta python3; do
   command -v "$tool" > /dev/null || fail "$tool is not on PATH"
 done
@@ -22,18 +27,19 @@ done
 export TMPDIR=/tmp
 
 flow=(make -f "$FLOW_HOME/Makefile" --no-print-directory DESIGN_CONFIG="$here/config.mk"
-      WORK_HOME="$out/flow" BMB_RTL="$rtl")
+      WORK_HOME="$out/flow" BMB_RTL="$rtl" BMB_SYNTH_BUILD="$build")
 results=$out/flow/results/asap7/bmb_tcspc/base
 reports=$out/flow/reports/asap7/bmb_tcspc/base
 
 # The flat netlist has no units left in it, so cells by unit come from a second run that
 # keeps the hierarchy. It is only counted, never timed.
 flow_hier=(make -f "$FLOW_HOME/Makefile" --no-print-directory DESIGN_CONFIG="$here/config.mk"
-           WORK_HOME="$out/flow_hier" BMB_RTL="$rtl" SYNTH_HIERARCHICAL=1)
+           WORK_HOME="$out/flow_hier" BMB_RTL="$rtl" BMB_SYNTH_BUILD="$build"
+           SYNTH_HIERARCHICAL=1)
 reports_hier=$out/flow_hier/reports/asap7/bmb_tcspc/base
 
 # Both syntheses from scratch every time, side by side
-echo "synth: Yosys through the OpenROAD flow, logs $out/flow.log and $out/flow_hier.log"
+echo "synth: $build build, Yosys through the OpenROAD flow, logs $out/flow.log and $out/flow_hier.log"
 "${flow[@]}" clean_synth > "$out/flow_clean.log" 2>&1 || fail "clean_synth, log $out/flow_clean.log"
 "${flow_hier[@]}" clean_synth > "$out/flow_hier_clean.log" 2>&1 \
   || fail "clean_synth, log $out/flow_hier_clean.log"
@@ -81,6 +87,6 @@ fi
 
 # Summary
 python3 "$here/synth_report.py" --stat "$reports/synth_stat.txt" \
-  --unit-stat "$reports_hier/synth_stat.txt" --sta "$out/sta" "${macro_args[@]}" \
+  --unit-stat "$reports_hier/synth_stat.txt" --sta "$out/sta" "${macro_args[@]}" --build "$build" \
   --out "$out/synth_report.txt" || fail "report"
 echo "synth: report $out/synth_report.txt"

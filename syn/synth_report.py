@@ -209,6 +209,7 @@ def main():
     parser.add_argument("--sta", required=True, type=Path, help="folder of the OpenSTA reports")
     parser.add_argument("--macro-area", action="append", default=[],
                         help="NAME=AREA of an SRAM macro, from its Liberty file")
+    parser.add_argument("--build", default="default", help="build name for the title")
     parser.add_argument("--out", required=True, type=Path)
     args = parser.parse_args()
 
@@ -273,7 +274,7 @@ def main():
             break
 
     lines = [
-        "bmb_tcspc synthesis, default build, ASAP7 slow corner (SS, 0.63 V, 100 C)",
+        f"bmb_tcspc synthesis, {args.build} build, ASAP7 slow corner (SS, 0.63 V, 100 C)",
         f"Clock clk_i {period:.0f} ps ({1e6 / period:.0f} MHz), ideal clock, no wire parasitics",
         "",
         "Timing (setup)",

@@ -16,7 +16,7 @@ module bmb_tb_top;
   bmb_tb_if tb_if (.clk(clk));
 
   // A gate-level netlist has its build fixed by synthesis and no parameters left
-`ifdef BMB_GATE
+`ifdef BMB_GATE_NETLIST
   bmb_tcspc u_dut (
 `else
   bmb_tcspc #(
