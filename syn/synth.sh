@@ -39,7 +39,8 @@ flow_hier=(make -f "$FLOW_HOME/Makefile" --no-print-directory DESIGN_CONFIG="$he
 reports_hier=$out/flow_hier/reports/asap7/bmb_tcspc/base
 
 # Both syntheses from scratch every time, side by side
-echo "synth: $build build, Yosys through the OpenROAD flow, logs $out/flow.log and $out/flow_hier.log"
+echo "synth: $build build, Yosys through the OpenROAD flow"
+echo "synth: logs $out/flow.log and $out/flow_hier.log"
 "${flow[@]}" clean_synth > "$out/flow_clean.log" 2>&1 || fail "clean_synth, log $out/flow_clean.log"
 "${flow_hier[@]}" clean_synth > "$out/flow_hier_clean.log" 2>&1 \
   || fail "clean_synth, log $out/flow_hier_clean.log"
@@ -87,6 +88,6 @@ fi
 
 # Summary
 python3 "$here/synth_report.py" --stat "$reports/synth_stat.txt" \
-  --unit-stat "$reports_hier/synth_stat.txt" --sta "$out/sta" "${macro_args[@]}" --build "$build" \
-  --out "$out/synth_report.txt" || fail "report"
+  --unit-stat "$reports_hier/synth_stat.txt" --sta "$out/sta" "${macro_args[@]}" \
+  --build "$build" --out "$out/synth_report.txt" || fail "report"
 echo "synth: report $out/synth_report.txt"
