@@ -17,6 +17,11 @@ needs a little over 1 GB of memory. With the hierarchical run beside it (see bel
 whole target took 39 minutes on a shared eight-core machine. The timing run takes under a
 minute.
 
+``make synth SYNTH_BUILD=small`` runs the same flow on the small build (``Cfg`` set to
+``bmb_pkg::CfgSmall`` through the flow's ``VERILOG_TOP_PARAMS``) into
+``$(BUILD)/synth_small``. It exists for the gate-level runs below, whose netlist it keeps
+smaller. Its timing report is written but is not a figure of the release.
+
 .. list-table::
    :header-rows: 1
    :widths: 45 55
@@ -335,6 +340,7 @@ mask of the 120 body bits. The masks are computed at elaboration by a constant f
 the CRC definition in the Interface document, and a constant input bit carries the initial
 value and the final XOR. The proof ``dv/formal/record_check`` shows the new form equal to
 the bit-serial one for every body (``make formal``).
+
 Gate-level runs of the whole block
 ----------------------------------
 
@@ -342,8 +348,11 @@ The flat netlist that ``make synth`` leaves in
 ``$(BUILD)/synth/flow/results/asap7/bmb_tcspc/base/1_2_yosys.v`` can be simulated with the
 platform's RVT cell models and the testbench's SRAM models (``dv/models``). We use it to
 check that synthesis kept the function of the RTL and that the block comes out of reset
-cleanly when every flop and macro word starts unknown. Both targets run outside CI, read
+cleanly when every flop and macro word starts unknown. The targets run outside CI, read
 the netlist from ``GATE_NETLIST`` (by default the path above) and fail when it is missing.
+With ``SYNTH_BUILD=small`` they take the netlist of ``make synth SYNTH_BUILD=small`` from
+``$(BUILD)/synth_small`` instead, and the testbench is built for the small build
+(``Build=1``), so both runs below can be made on the same, smaller netlist.
 
 .. list-table::
    :header-rows: 1
@@ -360,6 +369,29 @@ the netlist from ``GATE_NETLIST`` (by default the path above) and fail when it i
      - Runs the netlist in Icarus from an all-X state through reset and fails if a
        control output is X afterwards
 
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Variable
+     - Default
+     - Use
+   * - ``SYNTH_BUILD``
+     - ``default``
+     - ``small`` for the netlist and testbench of the small build
+   * - ``GATE_TESTS``
+     - ``smoke``
+     - Top-level tests to run
+   * - ``GATE_JOBS``
+     - ``2``
+     - Verilator and C++ compile jobs
+   * - ``GATE_OPT``
+     - ``-O1``
+     - C++ optimization of the design
+   * - ``GATE_FLAGS``
+     - empty
+     - Further Verilator options, for example ``--output-split 20000``
+
 Top-level test on the netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -370,7 +402,9 @@ are. The platform's flop models are UDP tables clocked by the delayed signals of
 ``syn/gate_cells.v`` therefore holds models of the ASAP7 flops with the same function, and
 the script fails if the netlist uses a sequential cell that has no model there. Flops and
 macro contents start random (``--x-initial unique``, ``+verilator+rand+reset+2``), as in
-the RTL tests.
+the RTL tests. A netlist has its build fixed by synthesis, so the testbench instantiates it
+without parameters (``BMB_GATE_NETLIST``), while ``make gate-sim-rtl`` passes the build's
+``Cfg`` to the RTL.
 
 The RTL testbench watches the unit channels inside the block and binds cover points and
 macro fault hooks into it. A netlist has none of those signals, so the gate build leaves
@@ -451,22 +485,83 @@ through a read.
 Results
 ~~~~~~~
 
-``make gate-sim-rtl`` passes ``test-top-smoke`` with the gate build of the testbench on the
-RTL of this release: 376,379 cycles, 384 records in the ring, every one equal to the model,
-15,715 accepted events, no drop and no clip. The compile took 215 s and the run 47 s on a
-shared eight-core machine (three compile jobs). So the histograms taken from the events
+The runs below were made on a shared machine whose four usable cores were loaded about
+eight times over, so every run got well under one core. Wall-clock times are given as
+measured, with CPU time where it tells more. Memory is the peak resident size of the
+largest process.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 14 14 26
+
+   * - Target
+     - Netlist
+     - Time
+     - Memory
+     - Result
+   * - ``make synth SYNTH_BUILD=small``
+     - small build, 227,583 cells
+     - 79 min (29 min CPU)
+     - 1.3 GB
+     - Netlist written, +326.4 ps worst slack
+   * - ``make gate-reset-top SYNTH_BUILD=small``
+     - small build
+     - 105 s compile, 83 s run
+     - 2.8 GB
+     - Pass
+   * - ``make gate-sim-rtl SYNTH_BUILD=small``
+     - RTL, small build
+     - 506 s compile, 83 s run
+     - 0.5 GB
+     - Pass
+   * - ``make gate-sim SYNTH_BUILD=small``
+     - small build
+     - stopped in Verilator's front end (see below)
+     - 2.3 GB
+     - No result
+   * - ``make gate-reset-top``
+     - default build, 359,042 cells
+     - 334 s compile, 136 s run
+     - not measured
+     - Pass
+   * - ``make gate-sim-rtl``
+     - RTL, default build
+     - 215 s compile, 47 s run
+     - not measured
+     - Pass
+   * - ``make gate-sim``
+     - default build
+     - stopped after 57 min of CPU in Verilator's front end
+     - 4.3 GB
+     - No result
+
+The small build's netlist has 227,564 standard cells and 19 macros (16
+``fakeram7_2048x39`` and 3 ``fakeram7_128x64``), with 29,723 flops of which 10,832 have an
+asynchronous reset. The flat synthesis alone took 73 minutes, 58% of its CPU time in ABC.
+
+``make gate-reset-top`` passes on both netlists. On the small build all six control outputs
+are X before reset, 11 of the 19 outputs in all, and every one of the 19 outputs is known
+four cycles after reset. The default build's netlist (24 ``fakeram7_2048x39`` and 3
+``fakeram7_128x64``, 45,569 flops of which 21,612 have an asynchronous reset) gives the
+same counts.
+
+``make gate-sim-rtl`` passes ``test-top-smoke`` on the RTL of both builds. At the small
+build the test runs 360,511 cycles and leaves 96 records in the ring, every one equal to the
+model, with 3,846 accepted events and no drop or clip. At the default build it runs 376,379
+cycles with 384 records and 15,715 accepted events. So the histograms taken from the events
 give the same records as the scanned ones, and the port checks hold without the monitors.
 
-``make gate-reset-top`` passes on the netlist of ``make synth`` of this release (359,042
-cells, 24 ``fakeram7_2048x39`` and 3 ``fakeram7_128x64``, 45,569 flops of which 21,612 have
-an asynchronous reset). All six control outputs are X before reset, 11 of the 19 outputs in
-all, and every one of the 19 outputs is known four cycles after reset, the AXI4 address and
-data and ``prdata_o`` included. The compile in Icarus took 334 s and the run 136 s on a
-shared machine.
-
-``make gate-sim`` on the netlist of this release (``GATE_OPT=-O0``, three jobs) was still in
-Verilator's front end after 57 minutes of CPU and 4.3 GB when these figures were written, so
-no test has yet passed at gate level. Without a netlist the target fails, as it must.
+``make gate-sim SYNTH_BUILD=small`` (two jobs, ``GATE_OPT=-O1``) was still in Verilator's
+front end after 30 minutes, 14 minutes of them on the CPU, at 2.3 GB. So no test has yet
+passed on a netlist of either build. Two profiles of the run, taken ten minutes apart,
+each put more than 99% of the samples on one instruction of a loop that counts the length
+of a linked list. A chain of ``AO21x1_ASAP7_75t_R`` cells alone shows the same loop, with
+19% of the samples at 10,000 cells, and a compile time that grows faster than the cell
+count: 21 s for 5,000 cells, 46 s for 10,000 and 141 s for 20,000. Lower
+optimization does not avoid it. With ``GATE_FLAGS=-O0`` the 10,000-cell chain took 8.2 GB,
+so that compile of the small build was stopped. Neither build's netlist can therefore be
+compiled within an hour by this Verilator release. The testbench has not been tried in
+Icarus.
 
 What is not covered
 -------------------
@@ -478,8 +573,8 @@ What is not covered
 * No hold analysis. Without a clock tree, hold slack means little. The minimum port delays
   are in the SDC for the stages after placement.
 * Reset recovery and removal are not timed (see Constraints).
-* Only the slow corner is run, and only the default build is synthesized. The small and wide
-  builds are not.
+* Only the slow corner is run. The small build is synthesized only for the gate-level runs,
+  and the wide build is not synthesized.
 * The macros are timed with the placeholder ``fakeram7`` models, which have a fixed 218 ps
   clock-to-output delay and a 50 ps setup time.
 * The netlist is not checked for logical equivalence against the RTL.
