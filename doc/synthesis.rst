@@ -478,7 +478,9 @@ the models fill their arrays with random words. Every input except the clock and
 is held at zero. After two cycles with ``rst_ni`` high, at least one of the six control
 outputs below must still be X, so the check is shown to be able to fail. Then ``rst_ni`` is
 held low for four cycles and released between edges, and four cycles later each control
-output must be known. The other outputs are only reported. Note that a macro model gives
+output must be known. The other outputs are only reported. The macros must all sit in the
+top module, as in the flat netlist, or the target fails, because a macro in a submodule
+would not be set to X. Note that a macro model gives
 random known words in a cycle without a read, so X from the arrays reaches the logic only
 through a read.
 
@@ -552,16 +554,17 @@ cycles with 384 records and 15,715 accepted events. So the histograms taken from
 give the same records as the scanned ones, and the port checks hold without the monitors.
 
 ``make gate-sim SYNTH_BUILD=small`` (two jobs, ``GATE_OPT=-O1``) was still in Verilator's
-front end after 30 minutes, 14 minutes of them on the CPU, at 2.3 GB. So no test has yet
-passed on a netlist of either build. Two profiles of the run, taken ten minutes apart,
+front end when it was stopped after 37 minutes, 17 minutes of them on the CPU, at 2.3 GB.
+So no test has yet passed on a netlist of either build. Two profiles of the run, taken ten minutes apart,
 each put more than 99% of the samples on one instruction of a loop that counts the length
 of a linked list. A chain of ``AO21x1_ASAP7_75t_R`` cells alone shows the same loop, with
 19% of the samples at 10,000 cells, and a compile time that grows faster than the cell
 count: 21 s for 5,000 cells, 46 s for 10,000 and 141 s for 20,000. Lower
 optimization does not avoid it. With ``GATE_FLAGS=-O0`` the 10,000-cell chain took 8.2 GB,
-so that compile of the small build was stopped. Neither build's netlist can therefore be
-compiled within an hour by this Verilator release. The testbench has not been tried in
-Icarus.
+so that compile of the small build was stopped. The hierarchical netlist of the same run,
+whose largest module has 24,322 cells, reached the same loop within two minutes of CPU.
+Neither build's netlist can therefore be compiled within an hour by this Verilator
+release. The testbench has not been tried in Icarus.
 
 What is not covered
 -------------------

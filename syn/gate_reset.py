@@ -122,6 +122,12 @@ def main():
     # The macro models fill their arrays with random words at time 0, so every row is set to
     # X one step later. A macro read outside a read cycle still gives random known words.
     macros = read_macros(args.netlist, args.unit) if args.models else []
+    everywhere = len(re.findall(r"^\s*fakeram7_\w+\s", args.netlist.read_text(), re.MULTILINE))
+    if args.models and len(macros) != everywhere:
+        print(f"gate_reset {args.unit}: FAILED: {everywhere} macros in the netlist, "
+              f"{len(macros)} of them in {args.unit} itself, so not every macro can start X "
+              f"(a flat netlist is needed)")
+        return 1
     memories = []
     for instance in macros:
         memories.append(f"  initial #1 for (int row = 0; row < $size(u_dut.{instance}.mem); row++)\n"
