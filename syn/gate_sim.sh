@@ -13,7 +13,7 @@ cd "$here/.."
 
 VERILATOR=${VERILATOR:-verilator}
 PYTHON=${PYTHON:-python3}
-JOBS=${JOBS:-4}
+JOBS=${JOBS:-2}
 SEED=${SEED:-1}
 OPT=${OPT:--O1}
 BUILD_NUMBER=${BUILD_NUMBER:-0}
