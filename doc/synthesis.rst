@@ -508,7 +508,7 @@ largest process.
      - Netlist written, +326.4 ps worst slack
    * - ``make gate-reset-top SYNTH_BUILD=small``
      - small build
-     - 105 s compile, 83 s run
+     - 55 s compile, 20 s run
      - 2.8 GB
      - Pass
    * - ``make gate-sim-rtl SYNTH_BUILD=small``
