@@ -111,13 +111,35 @@ MUTANT_RECORD  ?=
 MUTANT_CCACHE  ?= $(if $(shell command -v ccache 2> /dev/null),$(BUILD)/ccache)
 MUTANT_WAIT    ?=
 
+# Single runs of a test that rows name as their targets, each with the test it belongs to and a
+# compile-only target
+MUTANT_PART_OF := accum-run-*=test-accum soak-accum=test-accum fine-*=test-fine \
+                  result-run-*=test-result test-top-reset_first-*=test-top-reset_first
+
+.PHONY: $(addprefix build-accum-run-,$(ACCUM_BUILDS)) build-soak-accum \
+        $(addprefix build-result-run-,$(RESULT_BUILDS)) $(addprefix build-,$(FINE_RUNS))
+$(addprefix build-accum-run-,$(ACCUM_BUILDS)): build-accum-run-%: $(ACCUM_DIR)/build%/Vtb_accum
+build-soak-accum: $(ACCUM_DIR)/build0/Vtb_accum
+$(addprefix build-result-run-,$(RESULT_BUILDS)): build-result-run-%: $(RESULT_DIR)/build%/Vtb_result
+$(addprefix build-fine-random-,$(FINE_BUILDS)): build-fine-random-%: $(FINE_DIR)/%/Vtb_fine
+$(addprefix build-fine-directed-,$(FINE_BUILDS)): build-fine-directed-%: $(FINE_DIR)/%/Vtb_fine
+build-fine-deadline build-fine-abort build-fine-watchdog build-fine-sweep: $(FINE_DIR)/default/Vtb_fine
+
+# One power-up run of reset_first, at a seed of its list
+build-top-reset_first-%: build-top-0 ;
+test-top-reset_first-%: build-top-0
+	KNOWN_FAIL="$(TB_TOP_KNOWN_FAIL)" KNOWN_REASON="$(TB_TOP_REASON_top-reset_first)" \
+	  dv/tb/run_top.sh top-reset_first-$* $(BUILD)/tb_top/build0/Vtb reset_first \
+	  $(BUILD)/tb_top/build0/reset_first_power_up_$*.log +verilator+rand+reset+2 \
+	  +verilator+seed+$* +SEED=$* +POWER_UP_ONLY $(TB_TOP_PLUSARGS)
+
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --rtl $(RTL) \
 	  --build $(BUILD)/mutants --cores $(NPROC) --jobs $(MUTANT_JOBS) \
 	  --timeout $(MUTANT_TIMEOUT) --make make $(if $(MUTANT_IDS),--ids $(MUTANT_IDS)) \
 	  --test-results $(BUILD)/logs/results.tsv --inputs-hash $(INPUTS_HASH) \
 	  --verilator $(VERILATOR) $(if $(MUTANT_CCACHE),--ccache $(MUTANT_CCACHE)) \
-	  $(if $(MUTANT_WAIT),--wait-while $(MUTANT_WAIT)) \
+	  $(if $(MUTANT_WAIT),--wait-while $(MUTANT_WAIT)) --part-of "$(MUTANT_PART_OF)" \
 	  $(if $(MUTANT_RECORD),--record $(MUTANT_RECORD))
 
 # Equivalence proofs behind the waivers of mutants.tsv (dv/mutants/proofs/), all of them or

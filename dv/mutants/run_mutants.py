@@ -10,7 +10,9 @@ the sources now (--inputs-hash) or in a baseline run here. With --wait-while the
 beside that make test and the baselines are taken once it has ended.
 
 The target column names one make target, or several separated by spaces when the row needs
-all of them to be caught. The row is killed when any of them fails.
+all of them to be caught. The row is killed when any of them fails. A target may be one run
+of a test (accum-run-0, test-top-reset_first-77): --part-of names the test it belongs to,
+whose pass in make test counts for it, and the Makefile gives it a build-<name> target.
 
 Verdicts:
   killed       a target failed (a failing check, an assertion or the cycle watchdog)
@@ -23,11 +25,14 @@ Only killed counts as killed. A surviving row with a reason in its waiver column
 equivalent when dv/mutants/proofs/ holds a proof for it (make mutant-proofs runs the proofs,
 this script does not) and waived by argument otherwise. A surviving row without a waiver is
 a known survivor when it is listed in the known-survivors file. The run exits nonzero when
-any other row is left.
+any other row is left: an unlisted survivor, a build error, a time-out, a stale row or a
+failing baseline.
 """
 
 import argparse
 import concurrent.futures
+import fnmatch
+import glob
 import os
 import resource
 import shlex
@@ -48,15 +53,16 @@ PROOFS = os.path.join("dv", "mutants", "proofs")
 TREE_LINKS = ("Makefile", "dv", "sw")
 PAUSE = ""
 PROOF_KINDS = (".eqy", ".sby", ".ys")
+ARGUED_LIMIT = 2
 
 
-def proof_of(row_id):
-    """Returns the path of the row's proof configuration, or None."""
+def proofs_of(row_id):
+    """The row's proof configurations, <id>.<kind> or <id>-<build or part>.<kind>."""
+    found = []
     for kind in PROOF_KINDS:
-        path = os.path.join(PROOFS, row_id + kind)
-        if os.path.exists(os.path.join(REPO, path)):
-            return path
-    return None
+        for pattern in (row_id + kind, row_id + "-*" + kind):
+            found += glob.glob(os.path.join(REPO, PROOFS, pattern))
+    return sorted(os.path.relpath(path, REPO) for path in found)
 
 
 def read_table(path):
@@ -102,8 +108,9 @@ def ccache_env(args):
             "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime"}
 
 
-def run_cmd(cmd, log, timeout, cwd=REPO, env=None):
+def run_cmd(cmd, log, timeout, cwd=REPO, env=None, cpu=None):
     """Runs cmd in a process group of its own; returns its exit code or None on time-out.
+    The CPU seconds of cmd and of every process it waited for are added to cpu[0].
     The group stays in our session: a new session gets a scheduler autogroup of its own, and
     the autogroups share the CPU equally whatever their nice values, so a niced row would
     take as much as the whole test stage."""
@@ -117,19 +124,31 @@ def run_cmd(cmd, log, timeout, cwd=REPO, env=None):
     charged = 0.0
     last = time.monotonic()
     while True:
-        try:
-            return proc.wait(timeout=5)
-        except subprocess.TimeoutExpired:
-            pass
+        code = reap(proc, cpu)
+        if code is not None:
+            return code
+        time.sleep(1)
         now = time.monotonic()
         if not (PAUSE and os.path.exists(PAUSE)):
             charged += now - last
         last = now
         if charged > timeout:
             os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
+            while reap(proc, cpu) is None:
+                time.sleep(0.2)
             log.write(f"\n[run_mutants] stopped after {timeout:.0f} s of wall clock\n")
             return None
+
+
+def reap(proc, cpu):
+    """Exit code of proc once it has ended, else None; its rusage goes into cpu[0]."""
+    pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+    if pid == 0:
+        return None
+    if cpu is not None:
+        cpu[0] += usage.ru_utime + usage.ru_stime
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    return proc.returncode
 
 
 def has_target(make, target):
@@ -182,10 +201,10 @@ def apply_row(row, rtl, copy):
     return True, f"line {index + 1}"
 
 
-def slang_check(args, copy, log):
+def slang_check(args, copy, log, cpu=None):
     cmd = [args.slang, "--top", "bmb_lint_top", "-Wnone", "-F", os.path.join(copy, "bmb_tcspc.f"),
            "-F", "dv/models/models.f", "dv/lint/bmb_lint_top.sv"]
-    return run_cmd(cmd, log, args.timeout)
+    return run_cmd(cmd, log, args.timeout, cpu=cpu)
 
 
 def make_cmd(args, target, cores, only=()):
@@ -206,7 +225,8 @@ def make_cmd(args, target, cores, only=()):
 def top_tests(targets):
     """Names in run_test of the top-level targets. Every top-level row compiles the tests of
     all top-level targets in the table, so that the rows build the same simulator apart from
-    the mutated code and share its objects through ccache."""
+    the mutated code and share its objects through ccache. A test name never holds a hyphen,
+    so test-top-reset_first-77 is a run of reset_first."""
     names = set()
     for target in targets:
         if target.startswith("test-top-"):
@@ -214,17 +234,29 @@ def top_tests(targets):
             for build in ("small-", "wide-"):
                 if name.startswith(build):
                     name = name[len(build):]
-            names.add(name)
+            names.add(name.split("-")[0])
     return sorted(names)
 
 
+def read_part_of(text):
+    """Pattern=test pairs: a target matching the pattern is one run of the test."""
+    pairs = []
+    for item in text.split():
+        pattern, _, test = item.partition("=")
+        if not test:
+            sys.exit(f"run_mutants: --part-of needs PATTERN=TEST, not {item}")
+        pairs.append((pattern, test))
+    return pairs
+
+
 class Outcome:
-    def __init__(self, row, verdict, build_seconds=0.0, test_seconds=0.0, note=""):
+    def __init__(self, row, verdict, build_seconds=0.0, test_seconds=0.0, note="", cpu=0.0):
         self.row = row
         self.verdict = verdict
         self.build_seconds = build_seconds
         self.test_seconds = test_seconds
         self.note = note
+        self.cpu = cpu
 
 
 def share_key(row):
@@ -243,6 +275,13 @@ def share_key(row):
 
 
 def run_row(args, row, baseline_ok, builds, cores, built, only):
+    cpu = [0.0]
+    out = row_steps(args, row, baseline_ok, builds, cores, built, only, cpu)
+    out.cpu = cpu[0]
+    return out
+
+
+def row_steps(args, row, baseline_ok, builds, cores, built, only, cpu):
     if not any(target.startswith("test-top-") for target in row["targets"]):
         only = ()
     folder = os.path.abspath(os.path.join(args.build, row["id"]))
@@ -261,10 +300,10 @@ def run_row(args, row, baseline_ok, builds, cores, built, only):
 
         # Compile once, every build the targets need
         start = time.monotonic()
-        if slang_check(args, copy, log) != 0:
+        if slang_check(args, copy, log, cpu) != 0:
             return Outcome(row, "build-error", time.monotonic() - start, note="slang")
         for name in sorted({builds[t] for t in row["targets"] if builds[t]}):
-            code = run_cmd(make_cmd(args, name, cores, only), log, args.timeout, tree, env)
+            code = run_cmd(make_cmd(args, name, cores, only), log, args.timeout, tree, env, cpu)
             if code is None:
                 return Outcome(row, "timeout", time.monotonic() - start, note=name)
             if code != 0:
@@ -275,7 +314,8 @@ def run_row(args, row, baseline_ok, builds, cores, built, only):
         # The targets in turn; the first failure kills
         start = time.monotonic()
         for target in row["targets"]:
-            code = run_cmd(make_cmd(args, target, cores, only), log, args.timeout, tree, env)
+            code = run_cmd(make_cmd(args, target, cores, only), log, args.timeout, tree, env,
+                           cpu)
             if code is None:
                 return Outcome(row, "timeout", build_seconds, time.monotonic() - start, target)
             if code != 0:
@@ -283,9 +323,10 @@ def run_row(args, row, baseline_ok, builds, cores, built, only):
     return Outcome(row, "survived", build_seconds, time.monotonic() - start)
 
 
-def run_baselines(args, targets, builds, jobs, cores):
+def run_baselines(args, targets, builds, jobs, cores, only):
     """Every target on one unmutated copy must pass, or its rows prove nothing. The targets
-    share one build folder, so each simulator is compiled once."""
+    share one build folder, so each simulator is compiled once, the top-level one with the
+    rows' tests alone, so that it is the rows' simulator and fills the cache for them."""
     folder = os.path.abspath(os.path.join(args.build, "baseline"))
     shutil.rmtree(folder, ignore_errors=True)
     tree = make_tree(folder, args.rtl)
@@ -296,14 +337,14 @@ def run_baselines(args, targets, builds, jobs, cores):
     # Builds first, one at a time, so parallel targets never wait on one another's compile
     with open(os.path.join(logs, "builds.log"), "w") as log:
         for name in sorted({builds[t] for t in targets if builds[t]}):
-            if run_cmd(make_cmd(args, name, max(cores, 1) * max(jobs, 1)), log, args.timeout,
-                       tree, env) != 0:
+            if run_cmd(make_cmd(args, name, max(cores, 1) * max(jobs, 1), top_only(name, only)),
+                       log, args.timeout, tree, env) != 0:
                 print(f"baseline: {name} does not build, log {log.name}", flush=True)
 
     def one(target):
         with open(os.path.join(logs, f"{target}.log"), "w") as log:
-            return target, run_cmd(make_cmd(args, target, cores), log, args.timeout, tree,
-                                   env) == 0
+            return target, run_cmd(make_cmd(args, target, cores, top_only(target, only)), log,
+                                   args.timeout, tree, env) == 0
 
     result = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -314,17 +355,22 @@ def run_baselines(args, targets, builds, jobs, cores):
     return result
 
 
-def baselines(args, targets, builds, jobs, cores):
+def top_only(target, only):
+    return only if target.startswith(("test-top-", "build-top-")) else ()
+
+
+def baselines(args, targets, builds, jobs, cores, only):
     """Verdicts of the targets on the unmutated sources: from make test where it passed them
     on the same sources, from a run here otherwise."""
     start = time.monotonic()
-    result = passed_in_tests(args.test_results, args.inputs_hash, targets)
+    result = passed_in_tests(args.test_results, args.inputs_hash, targets,
+                             read_part_of(args.part_of))
     for target in sorted(result):
         print(f"baseline {target}: passed in make test on the same sources "
               f"({args.test_results})", flush=True)
     remaining = [t for t in targets if t not in result]
     if remaining:
-        result.update(run_baselines(args, remaining, builds, jobs, cores))
+        result.update(run_baselines(args, remaining, builds, jobs, cores, only))
     print(f"baseline: {len(remaining)} of {len(targets)} targets run, "
           f"{time.monotonic() - start:.0f} s", flush=True)
     return result
@@ -406,36 +452,46 @@ class MemoryGate:
             self.running -= 1
 
 
-def passed_in_tests(path, inputs_hash, targets):
+def passed_in_tests(path, inputs_hash, targets, part_of=()):
     """Targets that passed in a make test run on the same sources, from its results file.
     Only a file whose inputs line matches the hash of the sources now counts, and a known
-    failure never does."""
+    failure never does. A run of a test (part_of) passed when the whole test passed, because
+    make stops a test at its first failing run."""
     if not path or not inputs_hash or not os.path.exists(path):
         return {}
     lines = open(path).read().split("\n")
     if not lines or lines[0].strip() != f"# inputs {inputs_hash}":
         return {}
+    whole = {}
+    for target in targets:
+        whole[target] = target
+        for pattern, test in part_of:
+            if fnmatch.fnmatchcase(target, pattern):
+                whole[target] = test
+                break
     passed = {}
     for line in lines[1:]:
         fields = line.split("\t")
-        if len(fields) == 2 and fields[0] in targets and fields[1] == "PASS":
-            passed[fields[0]] = True
+        if len(fields) == 2 and fields[1] == "PASS":
+            for target, test in whole.items():
+                if test == fields[0]:
+                    passed[target] = True
     return passed
 
 
 def write_durations(path, outcomes, jobs, cores):
-    """Seconds of build and test of each target, the longest of its killed or surviving rows."""
+    """CPU seconds of each target, the most of its killed or surviving rows."""
     seconds = {}
     for out in outcomes:
         if out.verdict in ("killed", "survived") and len(out.row["targets"]) == 1:
             target = out.row["targets"][0]
-            seconds[target] = max(seconds.get(target, 0.0), out.build_seconds + out.test_seconds)
+            seconds[target] = max(seconds.get(target, 0.0), out.cpu)
     with open(path, "w") as table:
-        table.write(f"# Seconds of compile and test of a row, by target, {jobs} rows at a time "
-                    f"with {cores} cores each,\n"
-                    "# written by dv/mutants/run_mutants.py --record. make mutants starts the "
-                    "longest rows first;\n# nothing else depends on these figures.\n")
-        for target, value in sorted(seconds.items(), key=lambda item: -item[1]):
+        table.write(f"# CPU seconds of slang, compile and test of a row, by target, the most of "
+                    f"its rows, {jobs} rows at a time\n# with {cores} cores each, written by "
+                    "dv/mutants/run_mutants.py --record. make mutants starts\n# the longest "
+                    "rows first; nothing else depends on these figures.\n")
+        for target, value in sorted(seconds.items(), key=lambda item: (-round(item[1]), item[0])):
             table.write(f"{target}\t{value:.0f}\n")
 
 
@@ -460,6 +516,9 @@ def main():
                         help="results of make test; targets that passed there on the same "
                              "sources need no baseline run")
     parser.add_argument("--inputs-hash", default="", help="hash of the sources now")
+    parser.add_argument("--part-of", default="",
+                        help="PATTERN=TEST pairs: targets that are single runs of a make test "
+                             "target")
     parser.add_argument("--durations", default="dv/mutants/durations.tsv",
                         help="measured seconds per target, for the order of the rows only")
     parser.add_argument("--record", default="", help="write this run's durations here")
@@ -511,7 +570,7 @@ def main():
     baseline_ok = {}
     deferred = bool(args.wait_while) and not args.no_baseline
     if not args.no_baseline and not deferred:
-        baseline_ok = baselines(args, targets, builds, jobs, cores_per_row)
+        baseline_ok = baselines(args, targets, builds, jobs, cores_per_row, only)
 
     # Rows in the order of their measured cost, longest first, so the last ones are short
     durations = read_durations(args.durations, "run_mutants")
@@ -540,7 +599,8 @@ def main():
             with printing:
                 outcomes.append(out)
                 print(f"{row['id']} {out.verdict} (build {out.build_seconds:.0f} s, test "
-                      f"{out.test_seconds:.0f} s{note}) {row['file']}:{row['line']}", flush=True)
+                      f"{out.test_seconds:.0f} s, cpu {out.cpu:.0f} s{note}) "
+                      f"{row['file']}:{row['line']} {row['target']}", flush=True)
 
     rows_start = time.monotonic()
     threads = [threading.Thread(target=worker) for _ in range(jobs)]
@@ -554,8 +614,8 @@ def main():
     rows_seconds = time.monotonic() - rows_start
     busy = sum(out.build_seconds + out.test_seconds for out in outcomes)
     print(f"mutants: rows took {rows_seconds:.0f} s, {busy:.0f} s of row time "
-          f"({100 * busy / max(1.0, jobs * rows_seconds):.0f}% of the jobs' wall time)",
-          flush=True)
+          f"({100 * busy / max(1.0, jobs * rows_seconds):.0f}% of the jobs' wall time), "
+          f"cpu {sum(out.cpu for out in outcomes):.0f} s", flush=True)
     if args.ccache:
         stats = subprocess.run(["ccache", "--print-stats"], env={**CHILD_ENV, **ccache_env(args)},
                                capture_output=True, text=True).stdout.split("\n")
@@ -568,7 +628,7 @@ def main():
     if deferred:
         waited = wait_for_tests(args.wait_while)
         print(f"baseline: make test ended {waited:.0f} s after the last row", flush=True)
-        baseline_ok = baselines(args, targets, builds, jobs, cores_per_row)
+        baseline_ok = baselines(args, targets, builds, jobs, cores_per_row, only)
         for index, out in enumerate(outcomes):
             failing = [t for t in out.row["targets"] if not baseline_ok.get(t, False)]
             if failing:
@@ -585,22 +645,23 @@ def main():
     outcomes.sort(key=lambda out: out.row["id"])
     print()
     print(f"{'id':<6} {'verdict':<12} {'category':<8} {'target':<24} {'where':<26} change / waiver")
-    groups = {"killed": [], "proved": [], "argued": [], "known": [], "other": []}
+    groups = {"killed": [], "proved": [], "argued": [], "known": [], "survived": [],
+              "build-error": [], "other": []}
     for out in outcomes:
         row = out.row
         where = f"{os.path.basename(row['file'])}:{row['line']}"
         print(f"{row['id']:<6} {out.verdict:<12} {row['category']:<8} {row['target']:<24} "
               f"{where:<26} {row['old'].strip()}  =>  {row['new'].strip()}")
-        proof = proof_of(row["id"])
+        proofs = proofs_of(row["id"])
         if out.verdict == "killed":
             groups["killed"].append(row["id"])
             if row["id"] in known:
                 print(f"{'':<6} killed now: take it off {args.known}")
             if row["waiver"].strip():
                 print(f"{'':<6} killed although waived: take the waiver off")
-        elif out.verdict == "survived" and row["waiver"].strip() and proof:
+        elif out.verdict == "survived" and row["waiver"].strip() and proofs:
             groups["proved"].append(row["id"])
-            print(f"{'':<6} proved equivalent by {proof} (make mutant-proofs): "
+            print(f"{'':<6} proved equivalent by {' '.join(proofs)} (make mutant-proofs): "
                   f"{row['waiver'].strip()}")
         elif out.verdict == "survived" and row["waiver"].strip():
             groups["argued"].append(row["id"])
@@ -608,6 +669,10 @@ def main():
         elif out.verdict == "survived" and row["id"] in known:
             groups["known"].append(row["id"])
             print(f"{'':<6} KNOWN SURVIVOR, needs a test: {known[row['id']]}")
+        elif out.verdict == "survived":
+            groups["survived"].append(row["id"])
+        elif out.verdict == "build-error":
+            groups["build-error"].append(row["id"])
         else:
             groups["other"].append(row["id"])
 
@@ -618,19 +683,28 @@ def main():
             print(f"mutants: {category}: {verdicts.count('killed')} of {len(verdicts)} killed")
     for name, ids in (("proved equivalent", groups["proved"]),
                       ("waived by argument", groups["argued"]),
-                      ("known survivors", groups["known"]), ("other", groups["other"])):
+                      ("known survivors", groups["known"]), ("survived", groups["survived"]),
+                      ("build errors", groups["build-error"]), ("other", groups["other"])):
         if ids:
             print(f"mutants: {name}: {' '.join(ids)}")
-    if groups["other"]:
+    failed = groups["survived"] + groups["build-error"] + groups["other"]
+    if len(groups["argued"]) > ARGUED_LIMIT:
+        print(f"mutants: {len(groups['argued'])} rows waived by argument, at most "
+              f"{ARGUED_LIMIT} are allowed")
+        failed = failed + groups["argued"]
+    if failed:
         print(f"mutants: logs in {args.build}/<id>/run.log")
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print(f"mutants: {time.monotonic() - run_start:.0f} s wall clock, cpu "
           f"{usage.ru_utime + usage.ru_stime:.0f} s, largest process "
           f"{usage.ru_maxrss / 1024:.0f} MB")
+    survived = len(groups["known"]) + len(groups["survived"])
     print(f"mutants: {len(outcomes)} rows: {len(groups['killed'])} killed, "
           f"{len(groups['proved'])} proved equivalent, {len(groups['argued'])} waived by argument, "
-          f"{len(groups['known'])} known survivors, {len(groups['other'])} other")
-    return 1 if groups["other"] else 0
+          f"{survived} survived ({len(groups['known'])} known), "
+          f"{len(groups['build-error'])} build errors, {len(groups['other'])} other "
+          "(time-out, stale or baseline)")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
