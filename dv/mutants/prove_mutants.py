@@ -3,7 +3,8 @@
 
 Each file dv/mutants/proofs/<id>.eqy (eqy), <id>.sby (SymbiYosys) or <id>.ys (a Yosys
 script of sat checks) is a configuration in which @GOLD@ and @GATE@ stand for a copy of rtl/
-and a copy with row <id> applied, and @MACROS@ for the SRAM macro black boxes. A row counts
+and a copy with row <id> applied, @MACROS@ for the SRAM macro black boxes and @REPO@ for the
+repository. A row may have one proof per build or part, <id>-<name>.<kind>. A row counts
 as proved only when the tool exits 0 and reports the designs equivalent (eqy), the
 properties proved (SymbiYosys) or the script finished (Yosys). Every sat command of a Yosys
 script must carry -verify or -falsify, so that a failed or timed-out check stops it. A
@@ -13,6 +14,7 @@ failed, undecided or timed-out proof fails the run.
 import argparse
 import concurrent.futures
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -28,6 +30,11 @@ PROVED = {".eqy": "Successfully proved designs equivalent", ".sby": "DONE (PASS,
           ".ys": "End of script."}
 
 
+def row_of(name):
+    """Row id of a proof configuration's name, M0030 for M0030-wide."""
+    return name.split("-")[0]
+
+
 def unchecked_sat(text):
     """Returns the sat commands of a Yosys script whose failure would not stop it."""
     commands = [line.strip() for line in text.split("\n") if line.strip().startswith("sat ")]
@@ -36,7 +43,8 @@ def unchecked_sat(text):
 
 
 def prove(args, row, config):
-    folder = os.path.abspath(os.path.join(args.build, row["id"]))
+    name = os.path.splitext(os.path.basename(config))[0]
+    folder = os.path.abspath(os.path.join(args.build, name))
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
     gold = os.path.join(folder, "gold")
@@ -53,12 +61,12 @@ def prove(args, row, config):
         return "not proved", f"the copies differ in {differing or 'nothing'}"
     text = open(config).read()
     for key, value in (("@GOLD@", gold), ("@GATE@", gate),
-                       ("@MACROS@", os.path.join(REPO, MACROS))):
+                       ("@MACROS@", os.path.join(REPO, MACROS)), ("@REPO@", REPO)):
         text = text.replace(key, value)
     kind = os.path.splitext(config)[1]
     if kind == ".ys" and unchecked_sat(text):
         return "not proved", f"sat without -verify or -falsify in {config}"
-    job_file = os.path.join(folder, row["id"] + kind)
+    job_file = os.path.join(folder, name + kind)
     with open(job_file, "w") as out:
         out.write(text)
     work = os.path.join(folder, "work")
@@ -109,35 +117,45 @@ def main():
     rows = {row["id"]: row for row in run_mutants.read_table(args.table)}
     configs = {os.path.splitext(name)[0]: name for name in sorted(os.listdir(args.proofs))
                if os.path.splitext(name)[1] in PROVED}
-    ids = sorted(configs)
+    failed = []
+
+    # Every proof a waiver names must be there
+    for row in rows.values():
+        for named in re.findall(r"dv/mutants/proofs/([\w.-]+)", row["waiver"]):
+            if os.path.splitext(named)[0] not in configs:
+                print(f"{row['id']}: its waiver names {named}, which is not in {args.proofs}")
+                failed.append(row["id"])
+
+    names = sorted(configs)
     if args.ids:
         wanted = {i for item in args.ids for i in item.split(",") if i}
-        missing = sorted(wanted - set(ids))
+        missing = sorted(i for i in wanted if not any(row_of(n) == i for n in names))
         if missing:
             print(f"mutant-proofs: no proof in {args.proofs} for {' '.join(missing)}")
             return 1
-        ids = [i for i in ids if i in wanted]
-    if not ids:
+        names = [n for n in names if row_of(n) in wanted]
+    if not names:
         print(f"mutant-proofs: no proofs to run in {args.proofs}")
         return 1
 
-    def run(row_id):
+    def run(name):
         start = time.monotonic()
-        verdict, note = prove(args, rows[row_id], os.path.join(args.proofs, configs[row_id]))
-        return row_id, verdict, note, time.monotonic() - start
+        verdict, note = prove(args, rows[row_of(name)], os.path.join(args.proofs, configs[name]))
+        return name, verdict, note, time.monotonic() - start
 
-    # Proofs side by side, each with its own folder and one core of its own
-    failed = [row_id for row_id in ids if row_id not in rows]
-    for row_id in failed:
-        print(f"{row_id}: no such row in {args.table}")
-    known = [row_id for row_id in ids if row_id in rows]
+    # Proofs side by side, each with its own folder
+    for name in names:
+        if row_of(name) not in rows:
+            print(f"{name}: no row {row_of(name)} in {args.table}")
+            failed.append(name)
+    known = [name for name in names if row_of(name) in rows]
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.parallel)) as pool:
-        for row_id, verdict, note, seconds in pool.map(run, known):
-            print(f"{row_id} {verdict} in {seconds:.0f} s ({note})", flush=True)
+        for name, verdict, note, seconds in pool.map(run, known):
+            print(f"{name} {verdict} in {seconds:.0f} s ({note})", flush=True)
             if verdict != "proved":
-                failed.append(row_id)
-    print(f"mutant-proofs: {len(ids) - len(failed)} proved, {len(failed)} not proved"
-          + (f": {' '.join(failed)}" if failed else ""))
+                failed.append(name)
+    print(f"mutant-proofs: {len(known) - len([n for n in failed if n in known])} of "
+          f"{len(names)} proved" + (f", failed: {' '.join(failed)}" if failed else ""))
     return 1 if failed else 0
 
 
