@@ -158,9 +158,7 @@ def has_target(make, target):
 
 
 def build_target(make, target):
-    if not target.startswith("test-"):
-        return None
-    name = "build-" + target[len("test-"):]
+    name = "build-" + (target[len("test-"):] if target.startswith("test-") else target)
     return name if has_target(make, name) else None
 
 
