@@ -22,8 +22,9 @@ Verdicts:
   stale        the row's old text is no longer in the file (redraw or fix the row)
   baseline     a target fails on the unmutated RTL, so the row proves nothing
 Only killed counts as killed. A surviving row with a reason in its waiver column is proved
-equivalent when dv/mutants/proofs/ holds a proof for it (make mutant-proofs runs the proofs,
-this script does not) and waived by argument otherwise. A surviving row without a waiver is
+equivalent when dv/mutants/proofs/ holds a proof for it and its waiver does not say "by
+argument" (make mutant-proofs runs the proofs, this script does not), and waived by argument
+otherwise. At most two rows may be waived by argument. A surviving row without a waiver is
 a known survivor when it is listed in the known-survivors file. The run exits nonzero when
 any other row is left: an unlisted survivor, a build error, a time-out, a stale row or a
 failing baseline.
@@ -657,7 +658,8 @@ def main():
                 print(f"{'':<6} killed now: take it off {args.known}")
             if row["waiver"].strip():
                 print(f"{'':<6} killed although waived: take the waiver off")
-        elif out.verdict == "survived" and row["waiver"].strip() and proofs:
+        elif (out.verdict == "survived" and row["waiver"].strip() and proofs
+              and "by argument" not in row["waiver"]):
             groups["proved"].append(row["id"])
             print(f"{'':<6} proved equivalent by {' '.join(proofs)} (make mutant-proofs): "
                   f"{row['waiver'].strip()}")
