@@ -1919,37 +1919,47 @@ Mutation testing
 
 The mutants are deliberate test bugs. Each row of ``dv/mutants/mutants.tsv`` changes one
 line of the RTL (a flipped constant, a dropped reset, ``&&`` for ``||`` and so on) and names
-the test that exercises that line. ``make mutants`` applies every row to its own copy of
+the test that catches it. ``make mutants`` applies every row to its own copy of
 ``rtl/`` under ``build/mutants/<id>/tree/`` and never touches the product RTL. Rows are drawn by
 ``dv/mutants/draw_mutants.py`` from a committed random source and are only appended. A row
-leaves the table only when it no longer builds or its line is gone. With ``--since <commit>``
-the script draws only from lines changed since that commit (whitespace aside), which is how
-new logic gets rows of its own, for example M0031 to M0033 on the self-test timeout.
+never leaves the table. When its line moves, within its file or into a file split off from
+it, the row follows the line that now does the same job and takes that line's text, and its
+fault stays the same. With ``--since <commit>`` the script draws only from lines changed since
+that commit (whitespace aside), which is how new logic gets rows of its own, for example
+M0031 to M0033 on the self-test timeout.
 
 For every row the runner elaborates the copy in slang, compiles it once through the
-``build-<name>`` target of the row's test and then runs that one test. A row may name
-several tests, separated by spaces, when it needs all of them to be caught. No row does so
-today. Every test named in the table must pass on the unmutated design, so a test that
-already fails cannot make its rows look killed. A test that passed in ``make test`` on the
-same sources needs nothing more. ``make test`` writes its verdicts to
-``build/logs/results.tsv`` with a hash of ``rtl/``, ``dv/`` and ``sw/``, and the runner
-trusts only a file whose hash matches the sources it mutates and only a plain pass, never a
-known failure. A mutation run compiles with the same C++ optimization as ``make test``.
-Every other test runs once on an unmutated copy, all of them sharing one build folder. This
-happens before the rows, or after them when the rows run beside ``make test``
-(``MUTANT_WAIT``, described under Continuous integration). Either way no row is counted
-before the baselines of its tests are known, and a row whose test fails unmutated gets the
-verdict ``baseline``. A mutation run passes ``MUTANT=1``, which compiles the simulators
-without coverage, and empties ``TB_TOP_KNOWN_FAIL``, so no known failure hides a kill. A
-top-level row also passes ``TB_TOP_ONLY`` with the tests of every top-level target in the
-table (seven today), so its simulator has processes for those tests alone and Verilator
-drops the tasks of every other test. A row compiled with every test took over 900 s on one
-core once the host injection tests were in, and the runner stopped every top-level row at
-its time-out. All top-level rows name the same tests, so they compile the same simulator
-apart from the mutated line and share the rest through ccache (below). The baselines compile
-every test. The unit testbenches keep their optimization. Compiled without it, the
+``build-<name>`` target of the row's target and then runs that target. The target is the
+shortest test, or the shortest single run of a test, that kills the row: ``accum-run-0`` is
+the accumulator testbench's run in the default build, ``fine-directed-default`` the fine
+estimator's corner cases, ``result-run-0`` the result store's run in the default build and
+``test-top-reset_first-77`` the power-up run of ``reset_first`` at seed 77. The Makefile
+gives each such run a ``build-<name>`` target next to ``make mutants``, and
+``MUTANT_PART_OF`` names the test it belongs to. A row may name several targets, separated
+by spaces, when it needs all of them to be caught. No row does so today.
+
+Every target named in the table must pass on the unmutated design, so a test that already
+fails cannot make its rows look killed. A test that passed in ``make test`` on the same
+sources needs nothing more, and neither does a single run of it, because make stops a test
+at its first failing run. ``make test`` writes its verdicts to ``build/logs/results.tsv`` with
+a hash of ``rtl/``, ``dv/`` and ``sw/``, and the runner trusts only a file whose hash matches
+the sources it mutates and only a plain pass, never a known failure. Every other target runs
+once on an unmutated copy, all of them sharing one build folder. This happens before the
+rows, or after them when the rows run beside ``make test`` (``MUTANT_WAIT``, described under
+Continuous integration). Either way no row is counted before the baselines of its targets
+are known, and a row whose target fails unmutated gets the verdict ``baseline``.
+
+A mutation run passes ``MUTANT=1``, which compiles the simulators without coverage, and
+empties ``TB_TOP_KNOWN_FAIL``, so no known failure hides a kill. It compiles with the same C++
+optimization as ``make test``. A top-level row also passes ``TB_TOP_ONLY`` with the tests of
+every top-level target in the table, so its simulator has processes for those tests alone and
+Verilator drops the tasks of every other test. A row compiled with every test took over 900 s
+on one core once the host injection tests were in. All top-level rows name the same tests, so
+they compile the same simulator apart from the mutated line and share the rest through
+ccache (below). The baseline compiles that same simulator, so it also fills the cache for
+the rows. The unit testbenches keep their optimization. Compiled without it, the
 accumulator's three builds took 152 s instead of 250 s on one core, but one run of its
-testbench then took 126 s, and ``test-accum`` makes four runs.
+testbench then took 126 s.
 
 Each row builds in a tree of its own, ``build/mutants/<id>/tree/``, which holds the mutated
 copy as ``rtl/`` and links to the repository's ``Makefile``, ``dv/`` and ``sw/``. make runs in
@@ -1958,11 +1968,13 @@ same relative paths. We do this for ccache. With an absolute path to each row's 
 every assertion message in the generated code differed from row to row.
 
 ``MUTANT_JOBS`` rows (default ``NPROC``) run side by side with ``NPROC / MUTANT_JOBS`` cores
-each, and ``MUTANT_IDS`` picks rows. The rows start longest first, by the seconds per target
-in ``dv/mutants/durations.tsv``, so that the last rows to start are short ones and the pool
-finishes together. A row whose target has no entry there starts first. The table only sets
-the order. ``make mutants MUTANT_RECORD=<file>`` writes a new one from the rows of a run,
-taking the longest killed or surviving row of each target.
+each, and ``MUTANT_IDS`` picks rows. The rows start longest first, by the CPU seconds per
+target in ``dv/mutants/durations.tsv``, so that the last rows to start are short ones and the
+pool finishes together. A row whose target has no entry there starts first. The table only
+sets the order. ``make mutants MUTANT_RECORD=<file>`` writes a new one from the rows of a run,
+taking the largest CPU time of the killed or surviving rows of each target. The runner adds
+up the CPU time of every process of a row (slang, Verilator, the C++ compiles and the test)
+and prints it with the row's verdict.
 
 When ccache is installed, the rows compile through it (Verilator's ``OBJCACHE``), with the
 cache in ``MUTANT_CCACHE`` (default ``build/ccache``). They also pass ``--output-groups 0`` to
@@ -1999,42 +2011,91 @@ no row is running the next one starts regardless, so a small machine still makes
      - the test fails on the unmutated RTL, so the row proves nothing
 
 A survivor is waived only with a reason in the table's waiver column, which for an
-equivalent mutant names its proof where there is one. At most two rows may be waived by
-argument alone. Every other survivor must be killed by a test or proved equivalent.
-``make mutant-proofs`` runs the proofs, one configuration per row in ``dv/mutants/proofs/``
-(``<id>.eqy`` for eqy, ``<id>.sby`` for SymbiYosys, ``<id>.ys`` for a Yosys script of
-``sat`` checks), each on a copy of ``rtl/`` and a copy with the row applied. It fails unless
-every proof is decided and reported equivalent, and a time-out counts as a failure.
-``MUTANT_IDS`` picks rows here as well. Every ``sat`` command of a Yosys script must carry
-``-verify`` or ``-falsify``, so that a failed check stops the script, and the runner refuses
-a script in which one does not.
+equivalent mutant names its proofs. At most two rows may be waived by argument alone. Every
+other survivor must be killed by a test or proved equivalent by a tool. ``make mutant-proofs``
+runs every proof in ``dv/mutants/proofs/`` (``<id>.eqy`` for eqy, ``<id>.sby`` for
+SymbiYosys, ``<id>.ys`` for a Yosys script of ``sat`` checks, and ``<id>-<build>.<kind>``
+for the proof of one build), each on a copy of ``rtl/`` and a copy with the row applied. It
+fails unless every proof is decided and reported equivalent, and a time-out, a missing tool
+or a proof that a waiver names but the folder lacks counts as a failure. ``MUTANT_IDS`` picks
+rows here as well. Every ``sat`` command of a Yosys script must carry ``-verify`` or
+``-falsify``, so that a failed check stops the script, and the runner refuses a script in
+which one does not.
 
 A survivor that still needs a test or a proof is listed with its reason in
 ``dv/mutants/known_survivors.tsv`` and in the README's known issues. ``make mutants`` counts
 a waived survivor as proved equivalent when ``dv/mutants/proofs/`` holds a proof for its
-row, and as waived by argument otherwise. It does not rerun the proofs. The last line of
-the run counts the rows that were killed, proved equivalent, waived by argument, known
-survivors and other, and the run fails when any other row is left.
+row and its waiver does not say "by argument", and as waived by argument otherwise. It does
+not rerun the proofs, and it fails when more than two rows are waived by argument. The last
+line of the run counts the rows that were killed, proved equivalent, waived by argument,
+survived, ended in a build error and other (time-out, stale or baseline):
+
+.. code-block:: text
+
+   mutants: <rows> rows: <n> killed, <n> proved equivalent, <n> waived by argument, <n> survived (<n> known), <n> build errors, <n> other (time-out, stale or baseline)
+
+The run fails when any row survived without a waiver or a known-survivor entry, or ended in
+a build error, a time-out, a stale row or a failing baseline.
 
 .. list-table::
    :header-rows: 1
-   :widths: 15 15 70
+   :widths: 12 18 70
 
    * - Row
      - Waiver
      - Reason
    * - M0008
-     - argument
-     - a zero confidence difference takes the last branch, which also stores zero
+     - proof, every build
+     - ``M0008.eqy``, ``M0008-small.eqy`` and ``M0008-wide.eqy``: eqy on the fine
+       estimator's engine with its divider and multiplier, below
    * - M0010
      - argument
-     - the peak search parameters change only while it is idle
+     - the peak search samples its tag and parameters every cycle instead of at its start,
+       which the block never shows, below
    * - M0029
-     - proof
-     - ``dv/mutants/proofs/M0029.ys``, below
+     - proof, every build
+     - ``M0029.ys``, below
    * - M0030
-     - proof
-     - ``dv/mutants/proofs/M0030.eqy``, eqy on the window table, default build only
+     - proof in the default and wide builds, argument in the small build
+     - ``M0030.eqy`` and ``M0030-wide.eqy``: eqy on the window table. In the small build
+       the table itself differs, below
+
+Proof of M0008
+~~~~~~~~~~~~~~
+
+M0008 turns the engine's ``conf_diff < 0`` into ``conf_diff <= 0``. A difference of zero then
+takes the first branch, which stores zero, instead of the last one, which stores the
+difference, also zero. The three eqy configurations elaborate the lint top in one build each
+(``Build`` 0, 1 and 2), take the engine instance of the fine estimator, flatten it with its
+divider and multiplier and compare it with the SAT strategy of depth 5. Each reports
+``Successfully proved designs equivalent`` (571 partitions in the default build). To see that
+the configuration can fail, it was run by hand on ``conf_diff <= 1`` in place of the row's
+change, and eqy could not prove the partition of ``conf_q``.
+
+Rows waived by argument
+~~~~~~~~~~~~~~~~~~~~~~~
+
+M0010 makes the peak search copy ``tag_i``, ``PULSE_TAPS`` and ``PEAK_K`` in every cycle
+instead of only at ``start_i``. The copies are read only while the search runs. Both
+registers are idle-only (Interface specification, Register map), so the host cannot change
+them while a frame or its estimation runs, and the sequencer loads the tag register that
+drives ``tag_i`` only in the cycle in which it starts the search. So the copies hold the same
+values as the original's whenever they are read, and no test can kill the row. A proof
+would have to assume the tag behaviour, which :doc:`peak` does not state (``tag_i`` is valid
+with ``start_i``), or take in the sequencer, and none was written.
+
+M0030 makes the window table answer all ones instead of zeros for a pixel at or above the
+build's pixel count. With 128 pixels no 7-bit pixel is out of range, and eqy proves the two
+tables equivalent in the default and wide builds. With 32 pixels (small build) the tables
+do differ, which a Yosys ``sat -falsify`` on the ingress confirmed by hand. Every such read
+is discarded, though. A lane reads the table for an event whose pixel check has already
+failed, so the event is rejected whatever the entry holds. The register port answers a
+``WINDOW`` index at or above the pixel count with ``PSLVERR`` and zero read data. The fine
+estimator's port is driven by a 5-bit pixel index. So no test can kill the row in the small
+build either. A Yosys induction on the ingress instance, with the lanes' stage-3 window
+fields left out of the compared state, was tried and failed its check from reset, because
+the flops without a reset start from independent values in the two copies. It is not part of
+``make mutant-proofs``.
 
 Proof of M0029
 ~~~~~~~~~~~~~~
@@ -2120,24 +2181,37 @@ Targets
 
    * - Target
      - Rows
-   * - ``test-accum``
-     - M0001 to M0005, M0016 to M0018
+   * - ``accum-run-0``
+     - M0001 to M0005, M0016 to M0018, M0034, M0035
+   * - ``fine-directed-default``
+     - M0006, M0007, M0019 to M0022, M0038
    * - ``test-fine``
-     - M0006 to M0008, M0019 to M0022
+     - M0008
+   * - ``result-run-0``
+     - M0012, M0026 to M0028, M0037
    * - ``test-top-smoke``
-     - M0010 to M0014, M0023, M0028, M0030
+     - M0010, M0011, M0013, M0014, M0023, M0030
    * - ``test-top-ring``
      - M0009
    * - ``test-top-registers``
-     - M0024, M0025, M0027
+     - M0024, M0025
+   * - ``test-top-reset_first-77``
+     - M0015
    * - ``test-top-reset_first``
-     - M0015, M0029
-   * - ``test-top-ring_wrap``
-     - M0026
+     - M0029
    * - ``test-top-selftest``
      - M0031
    * - ``test-top-selftest_timeout``
-     - M0032, M0033
+     - M0032, M0033, M0036
+   * - ``test-top-small-step``
+     - M0039
+
+A row that survives, or is proved equivalent, keeps a whole test, so its survival means
+something (M0008, M0029). The other rows name the shortest target that killed them in a
+mutation run. The unit runs replace ``test-accum`` (three builds, four runs), ``test-fine``
+(three builds, ten runs) and ``test-result`` (two builds, two runs) and compile one
+simulator. M0012 and M0026 to M0028, in the ring writer, named top-level tests before and
+are killed by the result store's unit test, which covers the ring on its own.
 
 M0031 to M0033 were drawn from the self-test's new lines with ``--since``. M0032 and M0033
 first named ``test-top-selftest``, which never reaches a timeout, and now name the timeout
@@ -2159,31 +2233,65 @@ set. Of the 128 extra power-up seeds of ``test-top-reset_first`` (2 to 129), see
 that state, and the tracker then blocks the power-up clear of one half. With the reset in
 place every seed passes.
 
+History of the table
+~~~~~~~~~~~~~~~~~~~~
+
+Every version of ``dv/mutants/mutants.tsv`` on this branch's history was compared with the
+present one (``git log -p``, and every commit that touched the file). The table has held 39
+rows since M0034 to M0039 were drawn, and no row was ever dropped or redrawn, so none had to
+come back. Only line numbers, files, targets and waivers changed:
+
+* M0012, M0026 to M0028 moved from ``bmb_result.sv`` into ``bmb_result_ring.sv``, M0013,
+  M0014, M0015 and M0029 from ``bmb_seq.sv`` into the sequencer's frame, job and halves
+  files, and M0024 and M0025 from ``bmb_regs.sv`` into ``bmb_regs_config.sv``, each with its
+  text.
+* M0014 is the one row whose text was rewritten. Its line moved into ``bmb_seq_jobs.sv``,
+  where the sequencer's own signals became ports (``drained`` is ``drained_i`` there), and
+  the row took the new line's text with the same ``&&`` turned into ``||``.
+* The top-level rows first named one combined target, ``test-top-mutant``, and then a test
+  each. M0009 went from ``test-top-registers`` to ``test-top-ring``, and M0032 and M0033 from
+  ``test-top-selftest`` to ``test-top-selftest_timeout``. The synthesis report's branch
+  carried an older copy of the table (the combined target, no waiver on M0030), and its
+  merge kept the newer one.
+* The unit and ring rows now name the single run that kills them (Targets above).
+
+The result store's four rows had fallen three lines behind their text after the ring
+writer's re-arm change. The runner found each by its text, which is unique in the file, and
+the table now gives the right lines.
+
 Verdicts
 ~~~~~~~~
 
-Measured with ``make mutants`` in ``.ci/run`` on an idle eight-core machine, on this
-version: 26 of the 30 rows are killed (13 of 15 control, 13 of 15 data). M0008 and M0010
-survive and are waived by argument, M0029 and M0030 survive and are proved equivalent, and
-no row is a known survivor. The run's last line reads ``30 rows: 26 killed, 2 proved
-equivalent, 2 waived by argument, 0 known survivors, 0 other``. Every baseline came from
-``make test`` of the same run. In the same ``.ci/run``, ``make mutant-proofs`` proved M0029
-in 134 s and M0030 in 68 s. As a check that the eqy proof can fail, the M0030 configuration
-was run on a change of the table's read data for pixels inside the build, and eqy reported
-it not equivalent.
+The last run of the whole table was ``make mutants`` in ``.ci/run`` before the targets of
+this version (see the README's measured results): 35 of the 39 rows killed, M0008 and M0010
+waived by argument, M0029 and M0030 proved equivalent. The unit and ring rows have named a
+single run of a unit test since (Targets). That run's table passes its baseline, and the
+rows' verdicts against it are given under Run time. The top-level rows keep their
+targets, except M0015, and were not rerun.
+
+``make mutant-proofs`` proves all six proofs: M0008 in each build (448, 437 and 420 s),
+M0029 (1,560 s), M0030 (680 s) and M0030 in the wide build (592 s). These wall times come
+from a machine shared with other jobs; M0029 took 134 s on an idle one. As a check that the
+eqy proof of M0030 can fail, its configuration was run on a change of the table's read data
+for pixels inside the build, and eqy reported it not equivalent. The check for M0008 is
+described above.
 
 Run time
 ~~~~~~~~
 
-The same run took 732 s of wall time and 5,499 s of CPU time, eight rows at a time with one
-core each, and its largest process took 2,603 MB. A top-level row costs one compile of
-about 120 to 170 s on one core without C++ optimization and one test, which runs four to
-nine times slower than with optimization. These figures predate the present flags and the
-shared simulator of the top-level rows (Continuous integration, Mutation rows).
-``test-top-reset_first``, with all 128 power-up
-runs, and ``test-top-ring_wrap`` are the longest targets at 150 to 200 s. Kills often come
-in the first second, through an assertion. An accumulator row costs about 165 s of compile
-and a fine estimator row about 60 s, plus the test.
+A row costs a slang run, a Verilator run, the C++ compiles that ccache cannot answer and
+its target. With ccache every row but the first of its simulator compiles only the files
+that hold the mutated code. The targets cut the rest. A row of ``test-accum`` compiled three
+builds and ran four times, with a soak of whole coarse phases, and ``accum-run-0`` compiles
+one build and runs once. A row of ``test-fine`` compiled three builds and ran ten times, and
+``fine-directed-default`` runs the corner cases of the default build. ``test-result`` and a
+top-level test are replaced by ``result-run-0`` for the ring writer's rows, and all 128
+power-up runs of ``test-top-reset_first`` by its run at seed 77 for M0015.
+
+The C++ optimization stays as in ``make test``. Most of a row's compile comes from the cache
+at whatever level the first row compiled it, and every run of a target would be slower at
+``-O0``, so a lower level would save little compile and cost run time in every row. This
+was reasoned, not measured.
 
 Memory is the limit of ``MUTANT_JOBS``. ``make build-top-0 MUTANT=1 NPROC=1``, the compile
 of a top-level row, took 166 s and its largest process 2,491 MB, so eight top-level rows
