@@ -114,7 +114,7 @@ MUTANT_WAIT    ?=
 # Single runs of a test that rows name as their targets, each with the test it belongs to and a
 # compile-only target
 MUTANT_PART_OF := accum-run-*=test-accum soak-accum=test-accum fine-*=test-fine \
-                  result-run-*=test-result test-top-reset_first-*=test-top-reset_first
+                  result-run-*=test-result
 
 .PHONY: $(addprefix build-accum-run-,$(ACCUM_BUILDS)) build-soak-accum \
         $(addprefix build-result-run-,$(RESULT_BUILDS)) $(addprefix build-,$(FINE_RUNS))
@@ -124,14 +124,6 @@ $(addprefix build-result-run-,$(RESULT_BUILDS)): build-result-run-%: $(RESULT_DI
 $(addprefix build-fine-random-,$(FINE_BUILDS)): build-fine-random-%: $(FINE_DIR)/%/Vtb_fine
 $(addprefix build-fine-directed-,$(FINE_BUILDS)): build-fine-directed-%: $(FINE_DIR)/%/Vtb_fine
 build-fine-deadline build-fine-abort build-fine-watchdog build-fine-sweep: $(FINE_DIR)/default/Vtb_fine
-
-# One power-up run of reset_first, at a seed of its list
-build-top-reset_first-%: build-top-0 ;
-test-top-reset_first-%: build-top-0
-	KNOWN_FAIL="$(TB_TOP_KNOWN_FAIL)" KNOWN_REASON="$(TB_TOP_REASON_top-reset_first)" \
-	  dv/tb/run_top.sh top-reset_first-$* $(BUILD)/tb_top/build0/Vtb reset_first \
-	  $(BUILD)/tb_top/build0/reset_first_power_up_$*.log +verilator+rand+reset+2 \
-	  +verilator+seed+$* +SEED=$* +POWER_UP_ONLY $(TB_TOP_PLUSARGS)
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --rtl $(RTL) \

@@ -1930,12 +1930,11 @@ M0031 to M0033 on the self-test timeout.
 
 For every row the runner elaborates the copy in slang, compiles it once through the
 ``build-<name>`` target of the row's target and then runs that target. The target is the
-shortest test, or the shortest single run of a test, that kills the row: ``accum-run-0`` is
-the accumulator testbench's run in the default build, ``fine-directed-default`` the fine
-estimator's corner cases, ``result-run-0`` the result store's run in the default build and
-``test-top-reset_first-77`` the power-up run of ``reset_first`` at seed 77. The Makefile
-gives each such run a ``build-<name>`` target next to ``make mutants``, and
-``MUTANT_PART_OF`` names the test it belongs to. A row may name several targets, separated
+shortest test, or the shortest single run of a test, that has killed the row in a mutation
+run: ``accum-run-0`` is the accumulator testbench's run in the default build,
+``fine-directed-default`` the fine estimator's corner cases and ``result-run-0`` the result
+store's run in the default build. The Makefile gives each such run a ``build-<name>`` target
+next to ``make mutants``, and ``MUTANT_PART_OF`` names the test it belongs to. A row may name several targets, separated
 by spaces, when it needs all of them to be caught. No row does so today.
 
 Every target named in the table must pass on the unmutated design, so a test that already
@@ -1981,7 +1980,8 @@ cache in ``MUTANT_CCACHE`` (default ``build/ccache``). They also pass ``--output
 Verilator and ``TB_TOP_JOIN=0`` to the top-level build, so every generated file is compiled
 on its own instead of joined into one file per compile job, because a joined file that holds
 the mutated code misses the cache as a whole. Only the first row of each simulator starts at
-once, which today means one top-level row, one accumulator row and one fine estimator row.
+once, which today means one row each of the default and small top-level builds, the
+accumulator, the fine estimator (two simulators) and the result store.
 The other rows wait until that simulator is built and find its objects in the cache, and
 rows of the other simulators go ahead meanwhile. Without ccache the rows compile as before,
 joined files included.
@@ -2182,23 +2182,27 @@ Targets
    * - Target
      - Rows
    * - ``accum-run-0``
-     - M0001 to M0005, M0016 to M0018, M0034, M0035
+     - M0002 to M0005, M0016 to M0018
+   * - ``test-accum``
+     - M0001, M0034, M0035
    * - ``fine-directed-default``
-     - M0006, M0007, M0019 to M0022, M0038
+     - M0006, M0007, M0019 to M0022
    * - ``test-fine``
-     - M0008
+     - M0008, M0038
    * - ``result-run-0``
-     - M0012, M0026 to M0028, M0037
+     - M0012
+   * - ``test-result``
+     - M0037
    * - ``test-top-smoke``
-     - M0010, M0011, M0013, M0014, M0023, M0030
+     - M0010, M0011, M0013, M0014, M0023, M0028, M0030
    * - ``test-top-ring``
      - M0009
    * - ``test-top-registers``
-     - M0024, M0025
-   * - ``test-top-reset_first-77``
-     - M0015
+     - M0024, M0025, M0027
    * - ``test-top-reset_first``
-     - M0029
+     - M0015, M0029
+   * - ``test-top-ring_wrap``
+     - M0026
    * - ``test-top-selftest``
      - M0031
    * - ``test-top-selftest_timeout``
@@ -2207,11 +2211,14 @@ Targets
      - M0039
 
 A row that survives, or is proved equivalent, keeps a whole test, so its survival means
-something (M0008, M0029). The other rows name the shortest target that killed them in a
-mutation run. The unit runs replace ``test-accum`` (three builds, four runs), ``test-fine``
-(three builds, ten runs) and ``test-result`` (two builds, two runs) and compile one
-simulator. M0012 and M0026 to M0028, in the ring writer, named top-level tests before and
-are killed by the result store's unit test, which covers the ring on its own.
+something (M0008, M0029). The rows on single runs were each killed by that run in
+``make mutants MUTANT_IDS=...`` (Run time). The unit runs replace ``test-accum`` (three
+builds, four runs), ``test-fine`` (three builds, ten runs) and a top-level test and compile
+one simulator. M0012, in the ring writer, named ``test-top-smoke`` before and is killed by
+the result store's unit test, which covers the ring on its own. M0001, M0015, M0026 to M0028,
+M0034, M0035, M0037 and M0038 keep their tests until a run has shown a shorter target that
+kills them (``result-run-0`` for the ring writer's rows and the power-up run of
+``reset_first`` at seed 77 for M0015 are the candidates).
 
 M0031 to M0033 were drawn from the self-test's new lines with ``--since``. M0032 and M0033
 first named ``test-top-selftest``, which never reaches a timeout, and now name the timeout
@@ -2253,7 +2260,7 @@ come back. Only line numbers, files, targets and waivers changed:
   ``test-top-selftest`` to ``test-top-selftest_timeout``. The synthesis report's branch
   carried an older copy of the table (the combined target, no waiver on M0030), and its
   merge kept the newer one.
-* The unit and ring rows now name the single run that kills them (Targets above).
+* Fourteen unit rows and M0012 now name the single run that kills them (Targets above).
 
 The result store's four rows had fallen three lines behind their text after the ring
 writer's re-arm change. The runner found each by its text, which is unique in the file, and
@@ -2264,10 +2271,12 @@ Verdicts
 
 The last run of the whole table was ``make mutants`` in ``.ci/run`` before the targets of
 this version (see the README's measured results): 35 of the 39 rows killed, M0008 and M0010
-waived by argument, M0029 and M0030 proved equivalent. The unit and ring rows have named a
-single run of a unit test since (Targets). That run's table passes its baseline, and the
-rows' verdicts against it are given under Run time. The top-level rows keep their
-targets, except M0015, and were not rerun.
+waived by argument, M0029 and M0030 proved equivalent. Since then the rows of the unit
+testbenches and the result store were run with ``make mutants MUTANT_IDS=...`` against the
+single runs they name now. ``accum-run-0``, ``fine-directed-default`` and ``result-run-0``
+passed their baselines, and M0002 to M0007, M0012 and M0016 to M0022 were killed. M0001
+stopped at the 900 s time-out while the machine was out of memory, which is no verdict, so
+it keeps ``test-accum``. The rows on unchanged targets were not rerun.
 
 ``make mutant-proofs`` proves all six proofs: M0008 in each build (448, 437 and 420 s),
 M0029 (1,560 s), M0030 (680 s) and M0030 in the wide build (592 s). These wall times come
@@ -2287,6 +2296,14 @@ one build and runs once. A row of ``test-fine`` compiled three builds and ran te
 ``fine-directed-default`` runs the corner cases of the default build. ``test-result`` and a
 top-level test are replaced by ``result-run-0`` for the ring writer's rows, and all 128
 power-up runs of ``test-top-reset_first`` by its run at seed 77 for M0015.
+
+The fourteen rows killed on single runs took 561 s of CPU together: 6 to 8 s for each fine
+estimator row, 8 s for M0012 and 25 to 72 s for an accumulator row, apart from M0002 at
+223 s, which compiled more of its simulator than the cache held. Before, the same rows named
+``test-accum`` (290 s each in ``dv/mutants/durations.tsv``), ``test-fine`` (102 s) and
+``test-top-smoke`` (258 s), about 2,900 s together by that table. The whole table took
+6,741 s of CPU in the last ``.ci/run`` (README), and the rows on unchanged targets were not
+measured again, so no new total for the table is given here.
 
 The C++ optimization stays as in ``make test``. Most of a row's compile comes from the cache
 at whatever level the first row compiled it, and every run of a target would be slower at

@@ -11,7 +11,7 @@ beside that make test and the baselines are taken once it has ended.
 
 The target column names one make target, or several separated by spaces when the row needs
 all of them to be caught. The row is killed when any of them fails. A target may be one run
-of a test (accum-run-0, test-top-reset_first-77): --part-of names the test it belongs to,
+of a test (accum-run-0): --part-of names the test it belongs to,
 whose pass in make test counts for it, and the Makefile gives it a build-<name> target.
 
 Verdicts:
@@ -225,7 +225,7 @@ def top_tests(targets):
     """Names in run_test of the top-level targets. Every top-level row compiles the tests of
     all top-level targets in the table, so that the rows build the same simulator apart from
     the mutated code and share its objects through ccache. A test name never holds a hyphen,
-    so test-top-reset_first-77 is a run of reset_first."""
+    so test-top-<test>-<run> names a run of <test>."""
     names = set()
     for target in targets:
         if target.startswith("test-top-"):
