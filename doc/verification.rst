@@ -2190,19 +2190,17 @@ Targets
    * - ``test-fine``
      - M0008, M0038
    * - ``result-run-0``
-     - M0012
+     - M0012, M0026, M0028
    * - ``test-result``
      - M0037
    * - ``test-top-smoke``
-     - M0010, M0011, M0013, M0014, M0023, M0028, M0030
+     - M0010, M0011, M0013, M0014, M0023, M0030
    * - ``test-top-ring``
      - M0009
    * - ``test-top-registers``
      - M0024, M0025, M0027
    * - ``test-top-reset_first``
      - M0015, M0029
-   * - ``test-top-ring_wrap``
-     - M0026
    * - ``test-top-selftest``
      - M0031
    * - ``test-top-selftest_timeout``
@@ -2214,11 +2212,12 @@ A row that survives, or is proved equivalent, keeps a whole test, so its surviva
 something (M0008, M0029). The rows on single runs were each killed by that run in
 ``make mutants MUTANT_IDS=...`` (Run time). The unit runs replace ``test-accum`` (three
 builds, four runs), ``test-fine`` (three builds, ten runs) and a top-level test and compile
-one simulator. M0012, in the ring writer, named ``test-top-smoke`` before and is killed by
-the result store's unit test, which covers the ring on its own. M0001, M0015, M0026 to M0028,
-M0034, M0035, M0037 and M0038 keep their tests until a run has shown a shorter target that
-kills them (``result-run-0`` for the ring writer's rows and the power-up run of
-``reset_first`` at seed 77 for M0015 are the candidates).
+one simulator. M0012, M0026 and M0028, in the ring writer, named top-level tests before and
+are killed by the result store's unit test, which covers the ring on its own. M0027, the
+ring's halted flag out of reset set, survived ``result-run-0`` and keeps
+``test-top-registers``, which reads STATUS after reset. M0001, M0015, M0034, M0035, M0037
+and M0038 keep their tests until a run has shown a shorter target that kills them (the
+power-up run of ``reset_first`` at seed 77 is the candidate for M0015).
 
 M0031 to M0033 were drawn from the self-test's new lines with ``--since``. M0032 and M0033
 first named ``test-top-selftest``, which never reaches a timeout, and now name the timeout
@@ -2260,7 +2259,8 @@ come back. Only line numbers, files, targets and waivers changed:
   ``test-top-selftest`` to ``test-top-selftest_timeout``. The synthesis report's branch
   carried an older copy of the table (the combined target, no waiver on M0030), and its
   merge kept the newer one.
-* Fourteen unit rows and M0012 now name the single run that kills them (Targets above).
+* Thirteen unit rows and three ring writer rows now name the single run that kills them
+  (Targets above).
 
 The result store's four rows had fallen three lines behind their text after the ring
 writer's re-arm change. The runner found each by its text, which is unique in the file, and
@@ -2274,7 +2274,8 @@ this version (see the README's measured results): 35 of the 39 rows killed, M000
 waived by argument, M0029 and M0030 proved equivalent. Since then the rows of the unit
 testbenches and the result store were run with ``make mutants MUTANT_IDS=...`` against the
 single runs they name now. ``accum-run-0``, ``fine-directed-default`` and ``result-run-0``
-passed their baselines, and M0002 to M0007, M0012 and M0016 to M0022 were killed. M0001
+passed their baselines, and M0002 to M0007, M0012, M0016 to M0022, M0026 and M0028 were
+killed. M0027 survived ``result-run-0`` and is still killed by ``test-top-registers``. M0001
 stopped at the 900 s time-out while the machine was out of memory, which is no verdict, so
 it keeps ``test-accum``. The rows on unchanged targets were not rerun.
 
@@ -2297,11 +2298,12 @@ one build and runs once. A row of ``test-fine`` compiled three builds and ran te
 top-level test are replaced by ``result-run-0`` for the ring writer's rows, and all 128
 power-up runs of ``test-top-reset_first`` by its run at seed 77 for M0015.
 
-The fourteen rows killed on single runs took 561 s of CPU together: 6 to 8 s for each fine
-estimator row, 8 s for M0012 and 25 to 72 s for an accumulator row, apart from M0002 at
-223 s, which compiled more of its simulator than the cache held. Before, the same rows named
-``test-accum`` (290 s each in ``dv/mutants/durations.tsv``), ``test-fine`` (102 s) and
-``test-top-smoke`` (258 s), about 2,900 s together by that table. The whole table took
+The sixteen rows killed on single runs took 698 s of CPU together: 6 to 8 s for each fine
+estimator row, 7 to 130 s for a ring writer row and 25 to 72 s for an accumulator row, apart
+from M0002 at 223 s, which compiled more of its simulator than the cache held. Before, the
+same rows named ``test-accum`` (290 s each in ``dv/mutants/durations.tsv``), ``test-fine``
+(102 s), ``test-top-smoke`` (258 s) and ``test-top-ring_wrap`` (319 s), about 3,480 s
+together by that table. The whole table took
 6,741 s of CPU in the last ``.ci/run`` (README), and the rows on unchanged targets were not
 measured again, so no new total for the table is given here.
 
