@@ -1933,9 +1933,10 @@ For every row the runner elaborates the copy in slang, compiles it once through 
 shortest test, or the shortest single run of a test, that has killed the row in a mutation
 run: ``accum-run-0`` is the accumulator testbench's run in the default build,
 ``fine-directed-default`` the fine estimator's corner cases and ``result-run-0`` the result
-store's run in the default build. The Makefile gives each such run a ``build-<name>`` target
-next to ``make mutants``, and ``MUTANT_PART_OF`` names the test it belongs to. A row may name several targets, separated
-by spaces, when it needs all of them to be caught. No row does so today.
+store's run in the default build. The Makefile gives each such run a ``build-<name>``
+target next to ``make mutants``, and ``MUTANT_PART_OF`` names the test it belongs to. A row
+may name several targets, separated by spaces, when it needs all of them to be caught. No
+row does so today.
 
 Every target named in the table must pass on the unmutated design, so a test that already
 fails cannot make its rows look killed. A test that passed in ``make test`` on the same
@@ -1979,10 +1980,9 @@ When ccache is installed, the rows compile through it (Verilator's ``OBJCACHE``)
 cache in ``MUTANT_CCACHE`` (default ``build/ccache``). They also pass ``--output-groups 0`` to
 Verilator and ``TB_TOP_JOIN=0`` to the top-level build, so every generated file is compiled
 on its own instead of joined into one file per compile job, because a joined file that holds
-the mutated code misses the cache as a whole. Only the first row of each simulator starts at
-once, which today means one row each of the default and small top-level builds, the
-accumulator, the fine estimator (two simulators) and the result store.
-The other rows wait until that simulator is built and find its objects in the cache, and
+the mutated code misses the cache as a whole. Of the rows that build the same simulators
+(the default or small top-level build, or the builds of one unit target), only the first
+starts at once. The other rows wait until it is built and find its objects in the cache, and
 rows of the other simulators go ahead meanwhile. Without ccache the rows compile as before,
 joined files included.
 
