@@ -2182,9 +2182,9 @@ Targets
    * - Target
      - Rows
    * - ``accum-run-0``
-     - M0002 to M0005, M0016 to M0018
+     - M0002 to M0005, M0016 to M0018, M0035
    * - ``test-accum``
-     - M0001, M0034, M0035
+     - M0001, M0034
    * - ``fine-directed-default``
      - M0006, M0007, M0019 to M0022
    * - ``test-fine``
@@ -2215,8 +2215,8 @@ builds, four runs), ``test-fine`` (three builds, ten runs) and a top-level test 
 one simulator. M0012, M0026 and M0028, in the ring writer, named top-level tests before and
 are killed by the result store's unit test, which covers the ring on its own. M0027, the
 ring's halted flag out of reset set, survived ``result-run-0`` and keeps
-``test-top-registers``, which reads STATUS after reset. M0001, M0015, M0034, M0035, M0037
-and M0038 keep their tests until a run has shown a shorter target that kills them (the
+``test-top-registers``, which reads STATUS after reset. M0001, M0015, M0034, M0037 and
+M0038 keep their tests until a run has shown a shorter target that kills them (the
 power-up run of ``reset_first`` at seed 77 is the candidate for M0015).
 
 M0031 to M0033 were drawn from the self-test's new lines with ``--since``. M0032 and M0033
@@ -2259,7 +2259,7 @@ come back. Only line numbers, files, targets and waivers changed:
   ``test-top-selftest`` to ``test-top-selftest_timeout``. The synthesis report's branch
   carried an older copy of the table (the combined target, no waiver on M0030), and its
   merge kept the newer one.
-* Thirteen unit rows and three ring writer rows now name the single run that kills them
+* Fourteen unit rows and three ring writer rows now name the single run that kills them
   (Targets above).
 
 The result store's four rows had fallen three lines behind their text after the ring
@@ -2274,8 +2274,8 @@ this version (see the README's measured results): 35 of the 39 rows killed, M000
 waived by argument, M0029 and M0030 proved equivalent. Since then the rows of the unit
 testbenches and the result store were run with ``make mutants MUTANT_IDS=...`` against the
 single runs they name now. ``accum-run-0``, ``fine-directed-default`` and ``result-run-0``
-passed their baselines, and M0002 to M0007, M0012, M0016 to M0022, M0026 and M0028 were
-killed. M0027 survived ``result-run-0`` and is still killed by ``test-top-registers``. M0001
+passed their baselines, and M0002 to M0007, M0012, M0016 to M0022, M0026, M0028 and M0035
+were killed. M0027 survived ``result-run-0`` and is still killed by ``test-top-registers``. M0001
 stopped at the 900 s time-out while the machine was out of memory, which is no verdict, so
 it keeps ``test-accum``. The rows on unchanged targets were not rerun.
 
@@ -2298,11 +2298,11 @@ one build and runs once. A row of ``test-fine`` compiled three builds and ran te
 top-level test are replaced by ``result-run-0`` for the ring writer's rows, and all 128
 power-up runs of ``test-top-reset_first`` by its run at seed 77 for M0015.
 
-The sixteen rows killed on single runs took 698 s of CPU together: 6 to 8 s for each fine
-estimator row, 7 to 130 s for a ring writer row and 25 to 72 s for an accumulator row, apart
+The seventeen rows killed on single runs took 788 s of CPU together: 6 to 8 s for each fine
+estimator row, 7 to 130 s for a ring writer row and 25 to 90 s for an accumulator row, apart
 from M0002 at 223 s, which compiled more of its simulator than the cache held. Before, the
 same rows named ``test-accum`` (290 s each in ``dv/mutants/durations.tsv``), ``test-fine``
-(102 s), ``test-top-smoke`` (258 s) and ``test-top-ring_wrap`` (319 s), about 3,480 s
+(102 s), ``test-top-smoke`` (258 s) and ``test-top-ring_wrap`` (319 s), about 3,770 s
 together by that table. The whole table took
 6,741 s of CPU in the last ``.ci/run`` (README), and the rows on unchanged targets were not
 measured again, so no new total for the table is given here.
