@@ -2182,17 +2182,15 @@ Targets
    * - Target
      - Rows
    * - ``accum-run-0``
-     - M0002 to M0005, M0016 to M0018, M0035
+     - M0002 to M0005, M0016 to M0018, M0034, M0035
    * - ``test-accum``
-     - M0001, M0034
+     - M0001
    * - ``fine-directed-default``
-     - M0006, M0007, M0019 to M0022
+     - M0006, M0007, M0019 to M0022, M0038
    * - ``test-fine``
-     - M0008, M0038
+     - M0008
    * - ``result-run-0``
-     - M0012, M0026, M0028
-   * - ``test-result``
-     - M0037
+     - M0012, M0026, M0028, M0037
    * - ``test-top-smoke``
      - M0010, M0011, M0013, M0014, M0023, M0030
    * - ``test-top-ring``
@@ -2215,9 +2213,9 @@ builds, four runs), ``test-fine`` (three builds, ten runs) and a top-level test 
 one simulator. M0012, M0026 and M0028, in the ring writer, named top-level tests before and
 are killed by the result store's unit test, which covers the ring on its own. M0027, the
 ring's halted flag out of reset set, survived ``result-run-0`` and keeps
-``test-top-registers``, which reads STATUS after reset. M0001, M0015, M0034, M0037 and
-M0038 keep their tests until a run has shown a shorter target that kills them (the
-power-up run of ``reset_first`` at seed 77 is the candidate for M0015).
+``test-top-registers``, which reads STATUS after reset. M0001 and M0015 keep their tests
+until a run has shown a shorter target that kills them (``accum-run-0`` and the power-up run
+of ``reset_first`` at seed 77 are the candidates).
 
 M0031 to M0033 were drawn from the self-test's new lines with ``--since``. M0032 and M0033
 first named ``test-top-selftest``, which never reaches a timeout, and now name the timeout
@@ -2259,7 +2257,7 @@ come back. Only line numbers, files, targets and waivers changed:
   ``test-top-selftest`` to ``test-top-selftest_timeout``. The synthesis report's branch
   carried an older copy of the table (the combined target, no waiver on M0030), and its
   merge kept the newer one.
-* Fourteen unit rows and three ring writer rows now name the single run that kills them
+* Seventeen unit rows and three ring writer rows now name the single run that kills them
   (Targets above).
 
 The result store's four rows had fallen three lines behind their text after the ring
@@ -2274,8 +2272,9 @@ this version (see the README's measured results): 35 of the 39 rows killed, M000
 waived by argument, M0029 and M0030 proved equivalent. Since then the rows of the unit
 testbenches and the result store were run with ``make mutants MUTANT_IDS=...`` against the
 single runs they name now. ``accum-run-0``, ``fine-directed-default`` and ``result-run-0``
-passed their baselines, and M0002 to M0007, M0012, M0016 to M0022, M0026, M0028 and M0035
-were killed. M0027 survived ``result-run-0`` and is still killed by ``test-top-registers``. M0001
+passed their baselines, and M0002 to M0007, M0012, M0016 to M0022, M0026, M0028 and M0034
+to M0038 were killed. The run's last line read ``22 rows: 20 killed, 0 proved equivalent, 0
+waived by argument, 1 survived (0 known), 0 build errors, 1 other``. M0027 survived ``result-run-0`` and is still killed by ``test-top-registers``. M0001
 stopped at the 900 s time-out while the machine was out of memory, which is no verdict, so
 it keeps ``test-accum``. The rows on unchanged targets were not rerun.
 
@@ -2298,12 +2297,14 @@ one build and runs once. A row of ``test-fine`` compiled three builds and ran te
 top-level test are replaced by ``result-run-0`` for the ring writer's rows, and all 128
 power-up runs of ``test-top-reset_first`` by its run at seed 77 for M0015.
 
-The seventeen rows killed on single runs took 788 s of CPU together: 6 to 8 s for each fine
-estimator row, 7 to 130 s for a ring writer row and 25 to 90 s for an accumulator row, apart
-from M0002 at 223 s, which compiled more of its simulator than the cache held. Before, the
-same rows named ``test-accum`` (290 s each in ``dv/mutants/durations.tsv``), ``test-fine``
-(102 s), ``test-top-smoke`` (258 s) and ``test-top-ring_wrap`` (319 s), about 3,770 s
-together by that table. The whole table took
+The twenty rows killed on single runs took 1,049 s of CPU together: 5 to 8 s for each fine
+estimator row, 7 to 130 s for a result store row and 25 to 90 s for an accumulator row,
+apart from M0002 (223 s) and M0034 (174 s), which compiled more of their simulator than the
+cache held. The run as a whole, with its three baselines, M0027 and M0001, took 1,431 s of
+CPU. Before, nineteen of these rows named ``test-accum`` (290 s each in
+``dv/mutants/durations.tsv``), ``test-fine`` (102 s), ``test-top-smoke`` (258 s) and
+``test-top-ring_wrap`` (319 s), about 4,160 s together by that table, and M0037 named
+``test-result``, which had no entry. The whole table took
 6,741 s of CPU in the last ``.ci/run`` (README), and the rows on unchanged targets were not
 measured again, so no new total for the table is given here.
 
