@@ -2194,11 +2194,14 @@ its own, its largest process takes 1,485 MB (Where the time goes), so eight rows
 Continuous integration
 ----------------------
 
-``.ci/run`` runs seven stages, each a make target, and prints the machine's cores and memory
-first, the wall time of each stage (``.ci/run: stage lint passed in <seconds> s``) and a
-summary of all of them at the end. Lint runs first. Then the test stage runs, followed by
-the coverage merge, the Yosys elaboration, the formal proofs and the proofs behind waived
-mutants. The mutant rows start together with the test stage and run beside it under
+``.ci/run`` runs seven stages, each a make target. It prints the cores it may use and the
+machine's memory first, then each stage's verdict with its wall time and CPU time
+(``.ci/run: stage lint passed, <seconds> s wall, <seconds> s CPU``), and at the end a
+summary of all stages with the core count and the CPU time of the whole run. The CPU time of
+a stage is the user and system time of every process that the stage's make waited for, as
+bash's ``times`` reports it in a subshell that runs only that make. Lint runs first. Then
+the test stage runs, followed by the coverage merge, the Yosys elaboration, the formal
+proofs and the proofs behind waived mutants. The mutant rows start together with the test stage and run beside it under
 ``nice -n 19``. They take the cores that the test stage leaves idle and give them back
 whenever a test step is ready to run, and after the test stage they have the machine to
 themselves. Their log is printed at the end with its own wall time. A failing stage does
@@ -2241,6 +2244,14 @@ runs and passes it as ``MUTANT_WAIT``. Once the file is gone, the runner reads
 target that did not pass there and only then counts the rows. A row's time-out counts only
 the wall time after the test stage, because a row at the lowest priority may hardly run
 while every core has a test.
+
+The job counts follow the cores that the run may use, which is the CPU affinity mask of the
+process and not the core count of the machine. Under ``taskset -c 0,1`` on an eight-core
+machine both ``nproc`` and Python's ``os.sched_getaffinity`` give two, and ``.ci/run``
+checks that they agree and passes the count to every stage as ``NPROC``. The count sets the
+lint steps side by side, ``TEST_JOBS``, the compile jobs of each build, ``MUTANT_JOBS`` and
+``FORMAL_JOBS``. Nothing else depends on it, so a run on two cores runs every test, row and
+proof that a run on eight cores runs, at full length.
 
 ``.ci/run`` installs ccache with apt-get when it is missing. If that fails, it says so and
 the rows compile without the cache, which costs time and changes no verdict.
