@@ -5,8 +5,9 @@
   int unsigned reset_watch_edges;
   int unsigned reset_watch_errors;
 
+  // The delay is taken only while the watch is on, because it adds a time step to every cycle
   always @(posedge clk) begin
-    #(HalfPeriod / 2);
+    if (reset_watch) #(HalfPeriod / 2);
     if (reset_watch) begin
       if (!tb_if.rst_n) begin
         reset_watch_edges++;
