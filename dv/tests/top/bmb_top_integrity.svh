@@ -181,11 +181,12 @@
   endtask
 
   // Every campaign also checks each pixel's LOSS against the clips of its words read clean
-  task automatic campaign_setup(bit targets_everywhere);
+  task automatic campaign_setup(bit targets_everywhere, int unsigned coarse = CampaignCoarse,
+                                int unsigned fine = CampaignFine);
     sb.check_trusted_loss = 1'b1;
     reset_block();
     wait_cleared();
-    setup_block(CampaignCoarse, CampaignGap, CampaignFine);
+    setup_block(coarse, CampaignGap, fine);
     reg_write("EVENT_ENABLE", EccSources);
     if (targets_everywhere) begin
       spad.stream = StreamPhysics;
@@ -462,6 +463,12 @@
     end
   endtask
 
+  // Shots of the address campaign's frames. A frame holds one stuck bit, which is over by shot
+  // 25 or 7 shots into the fine phase, so the frames are shorter than the other campaigns'.
+  // 40 coarse shots still leave the estimation of each frame time before the next gap.
+  localparam int unsigned AddressCoarse = 40;
+  localparam int unsigned AddressFine = 12;
+
   // Each row-address bit of one bank stuck at 0 and at 1, one per frame, the column turning
   // with the bit. The bit is stuck for four coarse shots, in which ambient light writes every
   // group of every pixel in half 0. The half bit stuck at 0 hides half 1 only, so it is stuck
@@ -481,7 +488,7 @@
     bit skip_frame = 1'b0;
     tb_errlog_t logged[$];
     int logged_frame[$];
-    campaign_setup(1'b1);
+    campaign_setup(1'b1, AddressCoarse, AddressFine);
     reg_read("ECC_CORRECTED", corrected_before);
     reg_read("ECC_UNCORRECTABLE", uncorrectable_before);
     for (int address_bit = 0; address_bit < int'(row_width); address_bit++) begin
@@ -490,7 +497,7 @@
         bit fine_window = half_bit && value == 0;
         int unsigned frame = sb.frames.frame + (skip_frame ? 2 : 1);
         int column = (bank + address_bit + value) % int'(columns);
-        int unsigned start = fine_window ? CampaignCoarse + CampaignGap + 2 : 20;
+        int unsigned start = fine_window ? AddressCoarse + CampaignGap + 2 : 20;
         bit [31:0] count_before;
         bit [31:0] count_after;
         tb_errlog_t entry;
