@@ -1104,7 +1104,11 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
      - 22 stuck row bits per bank, 176 in all: an address error in every window, the log
        with the bank and the column of the fault in every window, 876 to 1,142 events behind
        the stuck bits per bank, 22,969 to 23,109 uncorrectable events and 4,015 to 4,057
-       flagged pixel halves per bank, no corrected event, every unflagged pixel exact
+       flagged pixel halves per bank, no corrected event, every unflagged pixel exact. With
+       the shorter frames of the present test, banks 0 to 2 gave 979, 975 and 1,207 events
+       behind the stuck bits, 23,031, 23,048 and 23,159 uncorrectable events and 4,044,
+       4,027 and 4,079 flagged pixel halves, every other figure the same. Banks 3 to 7 were
+       not run with those frames.
      - every stuck address bit flagged
    * - ``test-top-ecc_mid_search``
      - three double-bit errors three pixels ahead of the scan at pixels 10, 50 and 90, each
@@ -2254,7 +2258,12 @@ lint steps side by side, ``TEST_JOBS``, the compile jobs of each build, ``MUTANT
 proof that a run on eight cores runs, at full length.
 
 ``.ci/run`` installs ccache with apt-get when it is missing. If that fails, it says so and
-the rows compile without the cache, which costs time and changes no verdict.
+the rows compile without the cache, which costs time and changes no verdict. The builds of
+``make test`` use ccache as well (``TEST_CCACHE``, by default ``build/ccache``), keyed on
+the generated C++ and the compile flags. A run on a fresh clone starts with an empty cache,
+so it gains nothing there. The cache pays when the same sources are built again in another
+build folder or clone, or after a change that leaves some of the joined C++ files as they
+were. Its gain was not measured.
 
 Test parallelism
 ~~~~~~~~~~~~~~~~
@@ -2450,6 +2459,61 @@ baseline of ``test-fine`` in 98 s, which filled the cache, and built each row in
 CPU time in all. The accumulator's rows were not measured. Other group counts, such as eight joined files, were not measured.
 A row compiled with ``-O1`` was tried once and also stopped at its time-out, so that
 comparison is open too.
+
+Profile of a simulation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+We profiled ``test-top-smoke`` (376,002 cycles) on the simulator of ``make build-top-0``
+with ``perf record -e cpu-clock``, because the development machine gives ``perf`` no
+hardware counters. The shares of the samples were as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Code
+     - Samples
+   * - evaluation of the design, the bound monitors and the always blocks of the testbench
+       top (``nba`` functions)
+     - 64%
+   * - Verilator's assertion control (``assertCtlGet`` and ``assertOnMask``)
+     - 10%
+   * - scheduler of the timing coroutines (triggers, delays, resumption)
+     - 7%
+   * - other evaluation steps (triggers, input settling)
+     - 7%
+   * - the C++ library (allocation, containers)
+     - 5%
+   * - sampled values of the assertions (``eval_sample``)
+     - 4%
+   * - testbench classes, scoreboard and reference model
+     - 1%
+   * - the rest
+     - 2%
+
+So a top-level test costs what its cycles cost, and a test gets shorter only with fewer
+cycles. The assertion-control calls are out of line in Verilator's runtime and are made
+once for every assertion at every evaluation. Verilator 5.052 has no option that keeps the
+assertions and drops those calls. The coverage counters are part of the evaluation share
+(Optimization by file class gives their cost).
+
+Two changes of the testbench follow from the profile. The watcher of
+``test-top-reset_first`` used to take its quarter-period delay at every rising edge of every
+test, which gave every cycle a third time step, and it now takes the delay only while its
+watch is on. The address injection campaigns (``test-top-inject_address_<bank>``) now run
+frames of 40 coarse, 16 gap and 12 fine shots instead of 64, 16 and 24. Each frame holds one
+stuck row bit, which is over by coarse shot 25 or by the seventh fine shot, and 40 coarse
+shots still leave the estimation of each frame its time before the next gap (the frames of
+``test-top-sweep`` have 40 coarse shots too). The gap stays at 16 shots of 1,125 cycles,
+above the 16,384 cycles of the turnaround. Every row bit is still stuck at both values in
+every bank, and every check of the test is unchanged.
+
+The unit tests are built by Verilator's own makefile, which compiled them with ``-Os``. A
+profile of the result store's test (``result-run-0``) put 19% of its samples in
+``VL_ZERO_W``, the helper that clears a wide value, which GCC left out of line at ``-Os``.
+The result store's and the fine estimator's builds now pass ``OPT_FAST=-O1 OPT_GLOBAL=-O1``
+to that makefile (``UNIT_OPT`` in ``dv/tests/Makefile.inc``). The accumulator's build keeps
+``-Os``, because its test was not run with the new flags.
 
 Optimization by file class
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2689,6 +2753,66 @@ by argument, 1 survivor, M0034, then listed as known). The six builds were done 
 stage is no longer the critical path. The mutant rows are, and most of their time goes to
 the ten accumulator rows, each of which compiles the accumulator's testbench in all three
 builds (about 480 s a row at the lowest priority beside the tests).
+
+The requirement is a run of at most 30 minutes on eight cores and at most 90 minutes on two
+cores, measured with the whole run under ``taskset -c 0,1``. On two cores a run cannot take
+less than half its CPU time, so the whole run has to stay below about 10,800 s of CPU
+time, and the run above used about 18,000 s. The changes under Profile of a simulation were
+measured one target at a time on the development machine at load averages of 30 to 35. That
+machine was too busy for a whole ``make test``, so the test stage was not run with them, and
+neither was ``.ci/run``. CPU times there are higher than on an idle machine
+(``test-top-smoke`` took about 42 s of CPU time against 24 s of wall time in the run above),
+so we compare each pair side by side or at a similar load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Target
+     - Before
+     - After
+     - Note
+   * - ``make test-top-smoke``
+     - 44.4 s CPU
+     - 41.9 s CPU
+     - side by side, the same cycles and the same ``TEST``, ``FIGURE`` and ``COVER`` lines
+   * - ``result-run-0`` (``make test-result``, default build)
+     - 129.9 s CPU
+     - 103.6 s CPU
+     - the same result lines, at different times
+   * - ``result-run-1`` (``make test-result``, small build)
+     - not measured
+     - 108.6 s CPU
+     - passed
+   * - ``make test-top-reset_first``
+     - not measured
+     - 103.5 s CPU
+     - passed, all 128 power-up runs
+   * - ``test-top-inject_address_0``
+     - more than 258 s CPU
+     - 196.9 s CPU
+     - before: stopped unfinished. After: passed in 1,878,733 cycles (24 frames, about 2.8
+       million cycles with the old frames)
+   * - ``make test-top-inject_address_1``, ``_2``
+     - not measured
+     - 208.6 s and 202.0 s CPU
+     - passed in 1,879,112 and 1,878,909 cycles
+   * - ``make test-top-inject_address_3`` to ``_7``
+     - not measured
+     - not run
+     - stopped after a few seconds, because the busy machine could not finish them in time
+
+From these figures we estimate what the changes take from the run above. The eight address
+campaigns were about a fifth of its test time, about 2,300 s of CPU, and their frames are
+now a third shorter, which saves up to about 750 s. The reset watcher's time step was about
+5% of a top-level test, about 500 s over all top-level tests, and the result store's test
+saves about 100 s. The tests would then take about 10,000 s of CPU and the builds of the
+test stage about 2,000 s (three top-level compiles at 540 s and the unit builds), and with
+the mutant rows at 6,741 s the run would need about 18,700 s, about 156 min of wall time on
+two cores at best. That is above the 90 minutes we aim at and above the 120 minutes that
+fail a run, and the test stage alone would take about 100 min on two cores. The 30 minutes
+on eight cores depend on the mutant rows (Mutation rows), which ended 3,228 s after the
+start and set the length of that run.
 
 The ``-Wall`` pass waives SYNCASYNCNET, because every assertion's ``disable iff (!rst_ni)``
 reads the reset synchronously. The reset-use pass (``lint-reset-<build>``) defines
