@@ -2205,10 +2205,11 @@ summary of all stages with the core count and the CPU time of the whole run. The
 a stage is the user and system time of every process that the stage's make waited for, as
 bash's ``times`` reports it in a subshell that runs only that make. Lint runs first. Then
 the test stage runs, followed by the coverage merge, the Yosys elaboration, the formal
-proofs and the proofs behind waived mutants. The mutant rows start together with the test stage and run beside it under
-``nice -n 19``. They take the cores that the test stage leaves idle and give them back
-whenever a test step is ready to run, and after the test stage they have the machine to
-themselves. Their log is printed at the end with its own wall time. A failing stage does
+proofs and the proofs behind waived mutants. The mutant rows start together with the test
+stage and run beside it under ``nice -n 19``. They take the cores that the test stage leaves
+idle and give them back whenever a test step is ready to run, and after the test stage they
+have the machine to themselves. Their log is printed at the end with its own wall time and
+CPU time. A failing stage does
 not stop the others, and the run fails if any stage failed.
 
 Two things make this work. Every row stays in the session of ``.ci/run``: Linux gives each
@@ -2757,11 +2758,13 @@ builds (about 480 s a row at the lowest priority beside the tests).
 The requirement is a run of at most 30 minutes on eight cores and at most 90 minutes on two
 cores, measured with the whole run under ``taskset -c 0,1``. On two cores a run cannot take
 less than half its CPU time, so the whole run has to stay below about 10,800 s of CPU
-time, and the run above used about 18,000 s. The changes under Profile of a simulation were
+time. The run above used about 20,000 s (11,329 s of tests, 6,741 s of mutant rows and
+about 2,000 s of builds). The changes under Profile of a simulation were
 measured one target at a time on the development machine at load averages of 30 to 35. That
 machine was too busy for a whole ``make test``, so the test stage was not run with them, and
 neither was ``.ci/run``. CPU times there are higher than on an idle machine
-(``test-top-smoke`` took about 42 s of CPU time against 24 s of wall time in the run above),
+(``test-top-smoke`` took about 42 s of CPU time against 24 s of wall time in
+``dv/tests/durations.tsv``),
 so we compare each pair side by side or at a similar load.
 
 .. list-table::
@@ -2772,7 +2775,7 @@ so we compare each pair side by side or at a similar load.
      - Before
      - After
      - Note
-   * - ``make test-top-smoke``
+   * - ``test-top-smoke``
      - 44.4 s CPU
      - 41.9 s CPU
      - side by side, the same cycles and the same ``TEST``, ``FIGURE`` and ``COVER`` lines
