@@ -1105,10 +1105,10 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        with the bank and the column of the fault in every window, 876 to 1,142 events behind
        the stuck bits per bank, 22,969 to 23,109 uncorrectable events and 4,015 to 4,057
        flagged pixel halves per bank, no corrected event, every unflagged pixel exact. With
-       the shorter frames of the present test, banks 0 to 2 gave 979, 975 and 1,207 events
-       behind the stuck bits, 23,031, 23,048 and 23,159 uncorrectable events and 4,044,
-       4,027 and 4,079 flagged pixel halves, every other figure the same. Banks 3 to 7 were
-       not run with those frames.
+       the shorter frames of the present test, banks 0, 1, 2, 3 and 7 gave 979, 975, 1,207,
+       1,040 and 1,003 events behind the stuck bits, 23,031, 23,048, 23,159, 23,087 and
+       23,024 uncorrectable events and 4,044, 4,027, 4,079, 4,063 and 4,032 flagged pixel
+       halves, every other figure the same. Banks 4 to 6 were not run with those frames.
      - every stuck address bit flagged
    * - ``test-top-ecc_mid_search``
      - three double-bit errors three pixels ahead of the scan at pixels 10, 50 and 90, each
@@ -2800,10 +2800,14 @@ so we compare each pair side by side or at a similar load.
      - not measured
      - 208.6 s and 202.0 s CPU
      - passed in 1,879,112 and 1,878,909 cycles
-   * - ``make test-top-inject_address_3`` to ``_7``
+   * - ``make test-top-inject_address_3``, ``_7``
      - not measured
-     - not run
-     - stopped after a few seconds, because the busy machine could not finish them in time
+     - 139.9 s and 137.6 s CPU
+     - passed in 1,878,508 and 1,878,532 cycles, at a lower load than the three above
+   * - ``make test-top-inject_address_4`` to ``_6``
+     - not measured
+     - not run to the end
+     - the busy machine could not finish them in time
 
 From these figures we estimate what the changes take from the run above. The eight address
 campaigns were about a fifth of its test time, about 2,300 s of CPU, and their frames are
