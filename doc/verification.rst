@@ -1102,13 +1102,9 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
      - every double-bit error flagged
    * - ``test-top-inject_address_0`` to ``_7``
      - 22 stuck row bits per bank, 176 in all: an address error in every window, the log
-       with the bank and the column of the fault in every window, 876 to 1,142 events behind
-       the stuck bits per bank, 22,969 to 23,109 uncorrectable events and 4,015 to 4,057
-       flagged pixel halves per bank, no corrected event, every unflagged pixel exact. With
-       the shorter frames of the present test, banks 0, 1, 2, 3 and 7 gave 979, 975, 1,207,
-       1,040 and 1,003 events behind the stuck bits, 23,031, 23,048, 23,159, 23,087 and
-       23,024 uncorrectable events and 4,044, 4,027, 4,079, 4,063 and 4,032 flagged pixel
-       halves, every other figure the same. Banks 4 to 6 were not run with those frames.
+       with the bank and the column of the fault in every window, 847 to 1,250 events behind
+       the stuck bits per bank, 22,959 to 23,210 uncorrectable events and 4,003 to 4,110
+       flagged pixel halves per bank, no corrected event, every unflagged pixel exact
      - every stuck address bit flagged
    * - ``test-top-ecc_mid_search``
      - three double-bit errors three pixels ahead of the scan at pixels 10, 50 and 90, each
@@ -2806,8 +2802,8 @@ so we compare each pair side by side or at a similar load.
      - passed in 1,878,508 and 1,878,532 cycles, at a lower load than the three above
    * - ``make test-top-inject_address_4`` to ``_6``
      - not measured
-     - not run to the end
-     - the busy machine could not finish them in time
+     - 133.4 s, 138.9 s and 135.3 s CPU
+     - passed in 1,878,494 to 1,879,179 cycles, on a nearly idle machine
 
 From these figures we estimate what the changes take from the run above. The eight address
 campaigns were about a fifth of its test time, about 2,300 s of CPU, and their frames are
