@@ -335,4 +335,5 @@ estimator to the AXI channels (apart from R28), the ``Cfg.Pixels + 2`` bound aft
 processing deadline, the rule that ``LOSS`` counts only trusted values (a double-bit word, a
 scan error and a stuck address bit), the window bases of the three builds and the 1/64-tick
 resolution of the small build. It did not measure the bank queue with back-to-back host
-maintenance reads to one bank.
+maintenance reads to one bank. That was measured later with the uniform and one-bin streams
+through a full coarse phase each, with no event dropped (``make test-top-maint_throughput``).

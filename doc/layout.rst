@@ -106,10 +106,11 @@ adds the following through ``BMB_LAYOUT=1`` in ``syn/config.mk``.
      - The platform's adder map brings in ``HAxp5``, which the platform lists as not to be
        used. Adders are left to ABC.
    * - ``CORE_UTILIZATION``
-     - 40, 15 for ``bmb_seq``
+     - 40, 15 for ``bmb_seq``, 30 for ``bmb_accum_bank``
      - Room for the hold buffers and for the pins of a unit. ``bmb_seq`` has few cells for
        its 5,467 pins, so its die is sized by the pins. At 25% the pin placer found only
-       4,596 places on the die edge.
+       4,596 places on the die edge. The bank's first run at 40% left 1,406 routing
+       violations after 68 minutes of detailed routing, so it gets more room.
    * - ``PLACE_DENSITY``
      - 0.60
      - The platform's value
@@ -330,11 +331,15 @@ machine, and at most two run at once. They are in ``PNR_UNITS`` and run with
    * - Unit
      - State
    * - ``bmb_accum_bank``
-     - One run, stopped in detailed routing. The flow got through placement, clock tree and
-       global routing, but the first detailed routing pass took about an hour at three cores
-       on a loaded machine and left 1,881 violations, and the second had reached 1,406 when
-       the run was stopped after 68 minutes of detailed routing, at 8.8 GB. No timing of a
-       routed bank exists yet.
+     - Two runs, neither finished. The first, at 40% utilization, got through placement,
+       clock tree and global routing, but its first detailed routing pass took about an hour
+       at three cores on a loaded machine and left 1,881 violations, and the second had
+       reached 1,406 when the run was stopped after 68 minutes of detailed routing, at
+       8.8 GB. The second, at 30% utilization and two cores, reached detailed routing after
+       16 minutes, with one setup endpoint and 230 hold endpoints repaired after the clock
+       tree. The kernel killed it for lack of memory at 10.1 GB, 70% into the first routing
+       pass with 788 violations, while simulator builds shared the 24 GB machine. No timing
+       of a routed bank exists yet.
    * - ``bmb_ingress`` (small build)
      - One run, at two cores, not finished. Synthesis gave 26,726 cells. Placement, the clock
        tree and global routing were done, with a worst setup slack of +218.9 ps and no
@@ -344,7 +349,14 @@ machine, and at most two run at once. They are in ``PNR_UNITS`` and run with
    * - ``bmb_peak``
      - The layout above is of the previous release. The window base change of this release
        has not been laid out.
-   * - ``bmb_fine``, ``bmb_result``, ``bmb_regs`` (small build)
+   * - ``bmb_fine`` (small build)
+     - One run at two cores, killed by the kernel for lack of memory at 8.2 GB in the first
+       detailed routing pass (1,547 violations at 40% of the pass).
+   * - ``bmb_result`` (small build)
+     - One run at two cores, stopped by hand at 13.2 GB, 30% into the first detailed routing
+       pass with 2,792 violations, to leave memory for other jobs. Placement had ended
+       with no setup violation at the slow corner and 1,482 hold endpoints to repair.
+   * - ``bmb_regs`` (small build)
      - Not run in this release. ``bmb_regs`` has an older clean layout at the default build
        (above).
 

@@ -61,6 +61,7 @@ export CORE_ASPECT_RATIO ?= $(or $(BMB_ASPECT_$(BMB_UNIT)),1)
 
 # A small unit is sized by its pins rather than its cells
 BMB_UTILIZATION_bmb_seq = 15
+BMB_UTILIZATION_bmb_accum_bank = 30
 export CORE_UTILIZATION ?= $(or $(BMB_UTILIZATION_$(BMB_UNIT)),40)
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2

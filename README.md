@@ -7,9 +7,10 @@ SECDED-protected SRAM banks, finds two returns per pixel and writes checked, tim
 128-bit records into a host ring over an AXI4 write master. Registers, counters and the
 interrupt queue sit behind a 32-bit APB4 slave.
 
-Version: 1.0 release candidate. Every feature is built and no data corruption or hang is
-known. Release 1.0 waits for the layouts of the remaining units and a top-level test on the
-gate-level netlist (see Known issues).
+Version: 1.0 release candidate. Every feature is built and no hang is known. Release 1.0
+waits for two fixes of the loss count (the words a stopped readout discards are not added
+to `LOSS`, and `LOSS` is cleared only by reset), the layouts of the remaining units and a
+top-level test on the gate-level netlist (see Known issues).
 
 ```
    ev lanes x2 ──► ┌─────────┐ inc x2 ┌──────────────┐ scan words ┌───────────┐
@@ -212,16 +213,26 @@ decision (see the fine estimator's Testbench files section). The range must stil
   whole block.
 - Layout (`make pnr`, unit by unit, see the Layout document): only `bmb_seq` has a clean
   layout of this release. `bmb_peak` and `bmb_regs` have clean layouts of earlier releases.
-  The accumulator bank's run was stopped in detailed routing after 68 minutes with 1,406
-  violations left, the ingress at the small build (26,726 cells) had reached detailed
-  routing with +218.9 ps of setup slack at the slow corner after global routing, and `bmb_fine`, `bmb_result` and `bmb_regs` at the
-  small build were not run. The block has not been assembled from units.
-- No test has passed on a gate-level netlist of the whole block yet. `make gate-sim` on the
-  359,042-cell netlist of `make synth` was still in Verilator's front end after 57 minutes
-  of CPU (4.3 GB) when this release was written, so whether the default build compiles and
-  runs `test-top-smoke` within an hour is unknown, and the small build has not been
-  synthesized. `make gate-sim-rtl` passes the gate build of the testbench on the RTL, and
-  `make gate-reset-top` passes on the netlist. The gate build checks the records against
+  The accumulator bank's first run was stopped in detailed routing after 68 minutes with
+  1,406 violations left. Its second run, at 30% utilization, reached detailed routing in
+  16 minutes with no setup violation after placement, and was killed by the kernel for lack
+  of memory at 10 GB, 70% into the first routing pass with 788 violations. `bmb_fine` at
+  the small build was killed the same way at 8 GB in its first routing pass (1,547
+  violations at 40%), and `bmb_result` at the small build was stopped at 13 GB, 30% into
+  its first pass with 2,792 violations, to leave memory for the CI run. These runs shared a
+  24 GB machine with simulator builds. The ingress at the small build (26,726 cells) had
+  reached detailed routing with +218.9 ps of setup slack at the slow corner after global
+  routing in an earlier run, and `bmb_regs` at the small build was not run. The block has
+  not been assembled from units.
+- No test has passed on a gate-level netlist of the whole block yet. Verilator 5.052 does
+  not get through its front end on either netlist within the hour. On the 359,042-cell
+  netlist of `make synth` it was still there after 57 minutes of CPU (4.3 GB), and on the
+  227,583-cell netlist of the small build (`make synth SYNTH_BUILD=small`) after 37 minutes
+  of wall time (17 of CPU). A profile puts over 99% of its time in one list walk whose cost
+  grows faster than the cell count (Synthesis document, Gate-level runs of the whole
+  block). The testbench has not been tried in Icarus. `make gate-sim-rtl` passes the gate
+  build of the testbench on the RTL of both builds, and `make gate-reset-top` passes on both
+  netlists. The gate build checks the records against
   the model but not the channels inside the block (Synthesis document, Gate-level runs of
   the whole block).
 - The histogram bank's proofs hold for the smallest bank the RTL builds (four rows, a queue
@@ -243,10 +254,12 @@ decision (see the fine estimator's Testbench files section). The range must stil
   flop (Registers document, Bus behaviour). The tests check the values and PSLVERR of these
   transfers but not their number of wait states.
 - Four of the 39 deliberate test bugs survive every test and are waived as equivalent. Two
-  are waived by argument (M0008, M0010). Two are proved equivalent by `make mutant-proofs`:
-  M0029, a flipped reset value of the sequencer's frame-end flag, by a Yosys `sat` miter of
-  both copies of the sequencer from reset (every build), and M0030 by eqy in the default
-  build only, so the small build is not covered. M0015 is caught only from one random
+  are proved equivalent in every build by `make mutant-proofs`: M0008, a comparison of the
+  fine estimator's confidence, by eqy on the estimator's engine, and M0029, a flipped reset
+  value of the sequencer's frame-end flag, by a Yosys `sat` miter of both copies of the
+  sequencer from reset. Two are waived by argument: M0010 of the peak search, and M0030 of
+  the window table in the small build only, where no out-of-range read is ever used. M0030
+  is proved by eqy in the default and wide builds. M0015 is caught only from one random
   power-up state among the 128 extra seeds of `make test-top-reset_first`.
 - Some outcomes are left open by the specification and not judged by the tests: which
   `INJECT` value applies when one is changed while an arm is pending, an ARM write that lands
