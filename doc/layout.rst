@@ -353,7 +353,7 @@ machine, and at most two run at once. They are in ``PNR_UNITS`` and run with
      - One run at two cores, killed by the kernel for lack of memory at 8.2 GB in the first
        detailed routing pass (1,547 violations at 40% of the pass).
    * - ``bmb_result`` (small build)
-     - One run at two cores, stopped by hand at 13.2 GB, 30% into the first detailed routing
+     - One run at two cores, stopped at 13.2 GB, 30% into the first detailed routing
        pass with 2,792 violations, to leave memory for other jobs. Placement had ended
        with no setup violation at the slow corner and 1,482 hold endpoints to repair.
    * - ``bmb_regs`` (small build)
