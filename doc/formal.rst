@@ -10,12 +10,12 @@ harness instantiates the RTL module at small parameters and states the propertie
 immediate assertions. Yosys reads the sources with ``read_slang -D SYNTHESIS``, so the
 modules' own concurrent assertions stay out of the proof. The same properties are also
 written as concurrent SVA at the end of each module, with the shadow and the counters they
-need, and Verilator checks them in every simulation. A full ``make formal NPROC=2`` passed
-all eight proofs of that time in 554 s of wall time, two at a time, the ring writer's
-(373 s) and the histogram bank's (323 s) the longest, with a lint run and an accumulator
-test beside it. The bank's word proof (``bank_word``) was added after that run and has not
-been part of a full run yet. ``FORMAL_TASKS`` limits the solver processes of each proof
-(``sby -j``), where by default every task of a proof starts at once.
+need, and Verilator checks them in every simulation. In a ``.ci/run`` on eight cores,
+``make formal`` passed all ten proofs in 45 s of wall time and 140 s of CPU, the histogram
+bank's (45 s), its lemmas (25 s) and the ring writer's (21 s) the longest, and the bank's
+word proof (``bank_word``) in 8 s. An earlier ``make formal NPROC=2`` of the eight proofs
+of that time took 554 s on a loaded machine. ``FORMAL_TASKS`` limits the solver processes
+of each proof (``sby -j``), where by default every task of a proof starts at once.
 
 Queues
 ------

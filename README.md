@@ -112,13 +112,16 @@ It installs NumPy and SciPy into a virtual environment under `build/`, and ccach
 apt-get when it is missing. It runs `make lint` first, then `make test`, `make coverage`,
 `make elab`, `make formal` and `make mutant-proofs` in turn. `make mutants` starts together
 with `make test` and runs beside it at the lowest priority (`nice -n 19`), so it takes only
-the cores that the tests leave idle. Each stage prints its wall time as a line
-`.ci/run: stage <name> passed in <seconds> s`, and a summary follows at the end. A failing
-stage does not stop the others, and the run fails if any stage failed. `make test` runs one
-test per core, each as soon as its own simulator is built, the longest first by
-`dv/tests/durations.tsv`. `make mutants` runs one row per core, the longest first by
-`dv/mutants/durations.tsv`, with the rows' C++ objects shared through ccache under
-`build/ccache`. It counts a row as killed only once its test has passed unmutated, in
+the cores that the tests leave idle. The job counts come from the cores that the run may
+use (its affinity mask, so `taskset -c 0,1 .ci/run` runs two jobs at a time). Each stage
+prints its wall and CPU seconds as a line `.ci/run: stage <name> passed, <s> s wall, <s> s
+CPU`, and a summary with the core count follows at the end. A failing stage does not stop
+the others, and the run fails if any stage failed. `make test` runs one test per core, each as soon as its own simulator is built, the longest first by
+`dv/tests/durations.tsv`. `make mutants` runs every row of the table, one per core, the
+longest first by `dv/mutants/durations.tsv`, each against the shortest run that kills it
+(a whole test or one run of a unit test), with the rows' C++ objects shared through ccache
+under `build/ccache`, and ends with the counts of killed, proved, argued and surviving
+rows. It counts a row as killed only once its test has passed unmutated, in
 `make test` on the same sources or in a baseline run of its own (`doc/verification.rst`,
 Mutation testing and Continuous integration). Verilator 5.052, slang, Yosys 0.69 with
 read_slang and Python 3.11 must be on the path, and `make formal` and `make mutant-proofs`
@@ -178,10 +181,10 @@ target that measured it.
 | 450 MHz in ASAP7 (slow corner, before placement) | met: worst setup slack +221.7 ps (a bank's address error flag into the accumulator's error counters), 0 failing endpoints of 47,237; every path of the result store at least +363.1 ps after its two timing fixes (+74.9 ps before); every output from a flop; 359,042 cells, 128,038 um^2 with 27 macros; worst slack and cells of every unit in the report | `make synth` |
 | Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | `bmb_seq` of this release clean: 0 unrouted nets, 0 violations, worst setup +485.8 ps (WC) and +1,081.5 ps (BC), worst hold +28.4 ps (WC) and +17.6 ps (BC), 6,315 cells, 821 um^2. Clean layouts of earlier releases: `bmb_peak` (worst setup +319.6 ps, hold +29.1 ps) and `bmb_regs` (+564.4 ps, +37.0 ps). Not met for the other units (known issues) | `make pnr UNIT=bmb_seq` |
 | Every output known after reset from an all-X start, gate level | whole block, netlist of `make synth`: all 6 control outputs (AXI valids and ready, `pready_o`, `pslverr_o`, `irq_o`) and all 19 outputs known 4 cycles after reset, 11 of 19 X before it; `bmb_seq` layout of this release: all 21 outputs (267 bits) known | `make gate-reset-top`, `make gate-reset UNIT=bmb_seq` |
-| Every deliberate test bug killed or proved equivalent, at most two waived by argument | 39 rows: 35 killed, 2 proved equivalent (M0029, M0030), 2 waived by argument (M0008, M0010). M0034 is now killed by the maintenance cases of `make test-accum`. Rerun with `make mutants` on this release: M0012, M0026, M0027, M0028 and M0037 of the result store and M0034 and M0035 of the accumulator, each killed; M0018 of the changed scan only by hand on a copy; the other rows as in the previous release's run | `make mutants`, `make mutant-proofs` |
-| 90% of lines and branches of the RTL, block and each unit, and every cover point of the test plan | block 96.9% of lines and 97.3% of branches; ingress 100.0/100.0, accumulator 97.0/99.5, peak search 100.0/100.0, fine estimator 96.3/94.2, sequencer 99.5/99.3, result store 97.0/100.0, registers 98.2/97.1 (lines/branches %, no exclusion), from 90 of the 91 tests: in that run `test-top-maint_timeout` failed on its own timing before the fix of this release and left no data; every cover point hit but `cover_sweep_queued_record`, which `make test-top-sweep_queued`, written after that run, hits once in its own run | `make coverage` after `make test`, `make test-top-sweep_queued` |
-| Formal proofs at small sizes: order, nothing lost or duplicated, progress | proved by induction: `bmb_fifo` (depths 1, 3 and 4), `bmb_skid`, one ingress lane (accepted equal forwarded plus dropped), the interrupt queue (order, no loss with room, LOST at a full queue) and the ring writer (pointer moves only on OKAY, no burst across 4 KB or the ring's end, AW and W beat counts agree with W allowed ahead of the AW handshake, at most four outstanding, and no response of an earlier ring moves the pointer or the sent count, with no assumption on ENABLE); the record check code as masked parities equal to the bit-serial CRC-8 for every body; the histogram bank at its smallest build (four rows, a queue of 4, 6-bit counters): the scan slot (granted in its phase, no wait of 16 cycles), the maintenance slot (the bank's share of the 24-cycle bound), the queue bookkeeping of a tracked row, the ECC path of that row, the word lemmas of the saturating add and the word properties (a scan read of the row returns every increment pushed before its grant, and counters plus clip count equal the increments pushed), by induction | `make formal`; the ring and record check proofs rerun on this release with `make formal FORMAL_NAMES="ring ring_cover record_check"`, the bank's with `make formal FORMAL_NAMES="bank_word bank_lemma bank" FORMAL_JOBS=1 FORMAL_TASKS=2` |
-| CI within half an hour on eight cores | not met: 3,261 s (54 min) on a fresh clone with an empty HOME: lint 10 s, test 1,789 s (85 tests; the six builds done after 379 s, each top-level compile 540 s of CPU against about 1,800 s before; 11,329 s of test CPU), coverage 7 s, elab 16 s, formal 181 s, mutant-proofs 199 s, and the mutant rows, beside the tests at the lowest priority, ended 3,228 s after the start (39 rows, 6,741 s of CPU). The best whole run so far took 2,898 s, with 33 rows and 79 tests | `.ci/run` |
+| Every deliberate test bug killed or proved equivalent, at most two waived by argument | the whole table of 39 rows in `.ci/run`: 35 killed, 2 proved equivalent in every build (M0008 by eqy, M0029 by a Yosys `sat` miter), 2 waived by argument (M0010, and M0030 in the small build only; M0030 is proved by eqy in the default and wide builds), 0 survived, 0 build errors; 2,626 s of CPU against 6,741 s in the previous release, with 20 rows now run against one run of a unit test | `make mutants`, `make mutant-proofs` |
+| 90% of lines and branches of the RTL, block and each unit, and every cover point of the test plan | block 96.9% of lines and 97.4% of branches; ingress 100.0/100.0, accumulator 97.0/99.5, peak search 100.0/100.0, fine estimator 96.3/94.2, sequencer 99.5/99.3, result store 97.0/100.0, registers 98.2/97.4 (lines/branches %, no exclusion), over all 93 tests; every cover point of the test plan hit, `cover_sweep_queued_record` once (`make test-top-sweep_queued`) | `make coverage` after `make test`, in `.ci/run` |
+| Formal proofs at small sizes: order, nothing lost or duplicated, progress | proved by induction: `bmb_fifo` (depths 1, 3 and 4), `bmb_skid`, one ingress lane (accepted equal forwarded plus dropped), the interrupt queue (order, no loss with room, LOST at a full queue) and the ring writer (pointer moves only on OKAY, no burst across 4 KB or the ring's end, AW and W beat counts agree with W allowed ahead of the AW handshake, at most four outstanding, and no response of an earlier ring moves the pointer or the sent count, with no assumption on ENABLE); the record check code as masked parities equal to the bit-serial CRC-8 for every body; the histogram bank at its smallest build (four rows, a queue of 4, 6-bit counters): the scan slot (granted in its phase, no wait of 16 cycles), the maintenance slot (the bank's share of the 24-cycle bound), the queue bookkeeping of a tracked row, the ECC path of that row, the word lemmas of the saturating add and the word properties (a scan read of the row returns every increment pushed before its grant, and counters plus clip count equal the increments pushed), by induction | `make formal` in `.ci/run`: 10 of 10 proofs passed in 45 s on eight cores (`bank` 45 s, `bank_lemma` 25 s, `bank_word` 8 s) |
+| CI within half an hour on eight cores and 90 minutes on two | eight cores: met, 1,634 s (27.2 min) on a fresh clone with an empty HOME, 11,477 s of CPU: lint 6 s, test 1,059 s wall and 8,269 s CPU (93 tests), coverage 2 s, elab 6 s, formal 45 s, mutant-proofs 165 s, and the mutant rows beside the tests ended 1,618 s after their start (2,626 s CPU). A simulator build and tests of another branch ran beside it at the lowest priority. Two cores: not measured; the CPU total alone needs at least 5,739 s (95.6 min), over the aim (known issues) | `.ci/run` |
 
 The accuracy comparison accepts a record that matches the model with the ambient moved by
 one background step where the floored fixed-point background falls on the other side of a
@@ -239,10 +242,7 @@ decision (see the fine estimator's Testbench files section). The range must stil
   of 4 entries, 6-bit counters) and without ECC injection or raw maintenance writes, which
   only the unit tests cover. The lemmas on the word's total are proved for at most 2 per
   counter in a cycle, which is all the shadow takes (Formal proofs document, Histogram
-  bank). With `make formal FORMAL_NAMES="bank_word bank_lemma bank" FORMAL_JOBS=1
-  FORMAL_TASKS=2` on a machine at a load average of about 40, the three folders took
-  1,085 s, 829 s and 361 s of wall time. Their time on one free core was not measured, so
-  the limit of five minutes per proof on one core is not shown to be met.
+  bank).
 - The bank proofs use the bitwuzla solver. `.ci/run` installs nothing for it and relies on
   the copy that comes with the tools; a machine without it fails `make formal`.
 - One deliberate fault of the proofs was not shown to fail: a burst that ignores its 16-slot
@@ -275,7 +275,9 @@ decision (see the fine estimator's Testbench files section). The range must stil
 - `make test-top-host_inject` no longer checks that a host `LG_INJECT` is held back while
   `SELFTEST_STATUS.PENDING` is set, because the self-test timeout no longer leaves a long
   PENDING.
-- `.ci/run` took 3,261 s (54 min) on an eight-core machine in the previous release, over the
-  half hour. This release adds five top-level tests and longer accumulator cases, and its own
-  full run had not finished when this README was written, because it shared the machine
-  with a synthesis, a layout and the gate-level build.
+- `.ci/run` on two cores has not been measured. Its CPU total on eight cores was 11,477 s,
+  so two cores need at least 5,739 s (95.6 min), over the 90-minute aim and within the
+  120-minute limit only if the two cores are never idle. The test stage is 8,269 s of it, and
+  a profile of a top-level test puts 64% of the time in evaluating the design and the
+  testbench's always blocks, 10% in Verilator's assertion control and about a quarter in
+  coverage counters (Verification document, Continuous integration).
