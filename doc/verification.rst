@@ -2994,6 +2994,45 @@ fail a run, and the test stage alone would take about 100 min on two cores. The 
 on eight cores depend on the mutant rows (Mutation rows), which ended 3,228 s after the
 start and set the length of that run.
 
+The whole run was then measured with these changes, the mutant rows on the shortest runs
+that kill them (Mutation testing) and the tests of this release, on a fresh clone with an
+empty HOME and eight cores, while a simulator build and tests of another branch ran beside
+it at the lowest priority. It took 1,634 s and 11,477 s of CPU, which meets the 30 minutes
+on eight cores:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Stage
+     - Wall
+     - CPU
+   * - lint
+     - 6 s
+     - 26 s
+   * - test (93 tests, six simulators)
+     - 1,059 s
+     - 8,269 s
+   * - coverage
+     - 2 s
+     - 2 s
+   * - elab
+     - 6 s
+     - 6 s
+   * - formal (ten proofs)
+     - 45 s
+     - 140 s
+   * - mutant-proofs (six proofs)
+     - 165 s
+     - 408 s
+   * - mutants (39 rows, beside the test stage)
+     - 1,618 s
+     - 2,626 s
+
+The three top-level compiles took 260 s of CPU each. The run on two cores was not measured.
+Its CPU time gives a lower bound of 5,739 s (95.6 min), so it cannot meet the 90 minutes
+as it stands, and the test stage's 8,269 s are most of it.
+
 The ``-Wall`` pass waives SYNCASYNCNET, because every assertion's ``disable iff (!rst_ni)``
 reads the reset synchronously. The reset-use pass (``lint-reset-<build>``) defines
 ``SYNTHESIS``, which removes the assertions from every module, does not read the waiver file
