@@ -313,7 +313,7 @@ A delivered word (``scan_word_t``) carries the half, pixel and word, ``last`` on
 last word, the four counters zero-extended to 16 bits and the clip count. Its ``error`` bit is
 the pixel's error bit OR any uncorrectable or address error on a word of this pixel read so
 far in this scan, in delivery order. After the last word of a pixel is taken, ``clip_valid_o``
-reports the sum of the pixel's clip counts (28 bits) in the next cycle.
+reports the sum of the pixel's clip counts (29 bits) in the next cycle.
 
 Only words read clean, or with a corrected error, add to the clip report. A word that the
 scan reads with an uncorrectable or address error is delivered with its counters and clip

@@ -225,8 +225,7 @@ package bmb_pkg;
     logic [TagBits-1:0] tag;
   } inc_req_t;
 
-  // Accumulator to ingress: a pixel's loss amount for one readout of a half, the clip counts
-  // of its clean words plus the counters of clean words that a stopped readout discarded
+  // Accumulator to ingress: a pixel's summed clip count, once per scanned pixel
   typedef struct packed {
     logic [PixelBits-1:0] pixel;
     logic [ClipSumBits-1:0] count;
