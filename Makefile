@@ -186,7 +186,8 @@ pnr:
 	echo "pnr: every unit clean"
 
 # Gate-level reset check of each laid-out unit: the routed netlist from make pnr in Icarus,
-# from an all-X state through reset, with the platform's cell models
+# from an all-X state through reset, with the platform's cell models and the testbench's
+# SRAM models
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 
 .PHONY: gate-reset
@@ -195,7 +196,9 @@ gate-reset:
 	for unit in $(or $(UNIT),$(PNR_UNITS)); do \
 	  $(PYTHON) syn/gate_reset.py --unit $$unit --out $(BUILD)/gate_reset/$$unit \
 	    --netlist $(BUILD)/pnr/$$unit/flow/results/asap7/$$unit/base/6_final.v \
-	    --cells $(or $(GATE_CELLS),no-cell-models) || failed="$$failed $$unit"; \
+	    --cells $(or $(GATE_CELLS),no-cell-models) \
+	    --models dv/models/fakeram7_2048x39.sv dv/models/fakeram7_128x64.sv \
+	    --include dv/models || failed="$$failed $$unit"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "gate-reset: FAILED:$$failed"; exit 1; fi
 

@@ -331,24 +331,21 @@ machine, and at most two run at once. They are in ``PNR_UNITS`` and run with
    * - Unit
      - State
    * - ``bmb_accum_bank``
-     - Two runs, neither finished. The first, at 40% utilization, got through placement,
-       clock tree and global routing, but its first detailed routing pass took about an hour
-       at three cores on a loaded machine and left 1,881 violations, and the second had
-       reached 1,406 when the run was stopped after 68 minutes of detailed routing, at
-       8.8 GB. The second, at 30% utilization and two cores, reached detailed routing after
-       16 minutes, with one setup endpoint and 230 hold endpoints repaired after the clock
-       tree. The kernel killed it for lack of memory at 10.1 GB, 70% into the first routing
-       pass with 788 violations, while simulator builds shared the 24 GB machine. No timing
-       of a routed bank exists yet.
-   * - ``bmb_ingress`` (small build)
-     - One run, at two cores, not finished. Synthesis gave 26,726 cells. Placement, the clock
-       tree and global routing were done, with a worst setup slack of +218.9 ps and no
-       negative slack at the slow corner in the flow's report after global routing, and
-       detailed routing had just started when this release was written. No hold or fast
-       corner figure exists yet.
-   * - ``bmb_peak``
-     - The layout above is of the previous release. The window base change of this release
-       has not been laid out.
+     - Three runs. The first, at 40% utilization, was stopped after 68 minutes of detailed
+       routing with 1,406 violations left, at 8.8 GB. The second, at 30% and two cores, was
+       killed by the kernel for lack of memory at 10.1 GB in the first routing pass, while
+       simulator builds shared the 24 GB machine. The third, at 30% and four cores, routed
+       in 35 minutes of flow time: 0 unrouted nets of 9,628 and 0 violations after detailed
+       routing (2,194 after its first pass), 9,335 standard cells (1,264.9 µm²) and the
+       three macros on a core of 173.6 × 216.8 µm, at a peak of 10.8 GB. Hold is met at both
+       corners (+72.1 ps WC, +31.1 ps BC) and setup at the fast corner (+459.6 ps), but one
+       endpoint misses setup at the slow corner by 38.7 ps. It is the path from the input
+       ``maint_row_i`` to the output ``inject_hit_o``, which crosses the bank without a flop,
+       so the two port budgets leave it 40% of the period. The next paths are from
+       ``maint_row_i`` to ``maint_grant_o`` (+133.8 ps) and ``scan_grant_o`` (+206.5 ps). The
+       fix is to register the injection hit, which moves it a cycle, and it was not made in
+       this release. ``make gate-reset UNIT=bmb_accum_bank`` on this layout: 17 of 20
+       outputs X before reset, all 20 (242 bits) known four cycles after it.
    * - ``bmb_fine`` (small build)
      - One run at two cores, killed by the kernel for lack of memory at 8.2 GB in the first
        detailed routing pass (1,547 violations at 40% of the pass).

@@ -179,7 +179,7 @@ target that measured it.
 | Lost markers move no phase boundary | lost markers at every frame boundary, two and three in a row, across the sequence wrap and with re-grids: every record exact with the degraded flag of its frame, both invariants exact, `SHOTS_LOST` and `DEGRADED_FRAMES` as the model has them | `make test-top-lost_markers`, `make test-top-marker_wrap`, `make test-top-regrid` |
 | Corner cases in the small and wide builds | a return in the first and the last coarse bin, two targets in one coarse bin, a saturated retroreflector bin with 10-bit and 14-bit counters and its clip count, an ECC error during the peak search: every record exact against the model, both invariants exact | `make test-top-small-corners` and the `small-` and `wide-` forms of `corners`, `two_bin`, `clip_fine`, `ecc_mid_search` |
 | 450 MHz in ASAP7 (slow corner, before placement) | met: worst setup slack +221.7 ps (a bank's address error flag into the accumulator's error counters), 0 failing endpoints of 47,237; every path of the result store at least +363.1 ps after its two timing fixes (+74.9 ps before); every output from a flop; 359,042 cells, 128,038 um^2 with 27 macros; worst slack and cells of every unit in the report | `make synth` |
-| Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | `bmb_seq` of this release clean: 0 unrouted nets, 0 violations, worst setup +485.8 ps (WC) and +1,081.5 ps (BC), worst hold +28.4 ps (WC) and +17.6 ps (BC), 6,315 cells, 821 um^2. Clean layouts of earlier releases: `bmb_peak` (worst setup +319.6 ps, hold +29.1 ps) and `bmb_regs` (+564.4 ps, +37.0 ps). Not met for the other units (known issues) | `make pnr UNIT=bmb_seq` |
+| Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | `bmb_accum_bank` routed with 0 unrouted nets and 0 violations, 9,335 cells and three macros, but setup −38.7 ps at the slow corner on one port-to-port path (known issues), hold +72.1 ps (WC) and +31.1 ps (BC), setup +459.6 ps (BC). `bmb_seq` of this release clean: 0 unrouted nets, 0 violations, worst setup +485.8 ps (WC) and +1,081.5 ps (BC), worst hold +28.4 ps (WC) and +17.6 ps (BC), 6,315 cells, 821 um^2. Clean layouts of earlier releases: `bmb_peak` (worst setup +319.6 ps, hold +29.1 ps) and `bmb_regs` (+564.4 ps, +37.0 ps). Not met for the other units (known issues) | `make pnr UNIT=bmb_accum_bank`, `make pnr UNIT=bmb_seq` |
 | Every output known after reset from an all-X start, gate level | whole block, netlist of `make synth`: all 6 control outputs (AXI valids and ready, `pready_o`, `pslverr_o`, `irq_o`) and all 19 outputs known 4 cycles after reset, 11 of 19 X before it; `bmb_seq` layout of this release: all 21 outputs (267 bits) known | `make gate-reset-top`, `make gate-reset UNIT=bmb_seq` |
 | Every deliberate test bug killed or proved equivalent, at most two waived by argument | the whole table of 39 rows in `.ci/run`: 35 killed, 2 proved equivalent in every build (M0008 by eqy, M0029 by a Yosys `sat` miter), 2 waived by argument (M0010, and M0030 in the small build only; M0030 is proved by eqy in the default and wide builds), 0 survived, 0 build errors; 2,626 s of CPU against 6,741 s in the previous release, with 20 rows now run against one run of a unit test | `make mutants`, `make mutant-proofs` |
 | 90% of lines and branches of the RTL, block and each unit, and every cover point of the test plan | block 96.9% of lines and 97.4% of branches; ingress 100.0/100.0, accumulator 97.0/99.5, peak search 100.0/100.0, fine estimator 96.3/94.2, sequencer 99.5/99.3, result store 97.0/100.0, registers 98.2/97.4 (lines/branches %, no exclusion), over all 93 tests; every cover point of the test plan hit, `cover_sweep_queued_record` once (`make test-top-sweep_queued`) | `make coverage` after `make test`, in `.ci/run` |
@@ -216,10 +216,15 @@ decision (see the fine estimator's Testbench files section). The range must stil
   whole block.
 - Layout (`make pnr`, unit by unit, see the Layout document): only `bmb_seq` has a clean
   layout of this release. `bmb_peak` and `bmb_regs` have clean layouts of earlier releases.
-  The accumulator bank's first run was stopped in detailed routing after 68 minutes with
-  1,406 violations left. Its second run, at 30% utilization, reached detailed routing in
-  16 minutes with no setup violation after placement, and was killed by the kernel for lack
-  of memory at 10 GB, 70% into the first routing pass with 788 violations. `bmb_fine` at
+  The accumulator bank (`make pnr UNIT=bmb_accum_bank`, 30% utilization) is routed with
+  every net routed and no DRC violation, but one endpoint misses setup at the slow corner
+  by 38.7 ps: the path from the port `maint_row_i` to the port `inject_hit_o`, which crosses
+  the bank without a flop and so gets only 40% of the period under the port budgets. Hold
+  (+72.1 ps WC, +31.1 ps BC) and the fast corner's setup (+459.6 ps) are met, and
+  `make gate-reset UNIT=bmb_accum_bank` leaves all 20 outputs (242 bits) known. Registering
+  that flag is an RTL change that was not made in this release. Earlier runs of the bank
+  were stopped after 68 minutes of detailed routing at 40% utilization and killed for lack
+  of memory at 10 GB. `bmb_fine` at
   the small build was killed the same way at 8 GB in its first routing pass (1,547
   violations at 40%), and `bmb_result` at the small build was stopped at 13 GB, 30% into
   its first pass with 2,792 violations, to leave memory for the CI run. These runs shared a
