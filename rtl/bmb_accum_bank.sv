@@ -582,15 +582,17 @@ module bmb_accum_bank
   ));
 
   // Reference model of the word: saturating counters, overflow into the saturating clip
-  function automatic logic [DataBits-1:0] model_add_delta(logic [DataBits-1:0] word,
-                                                         delta_t delta);
+  typedef logic [CountersPerWord-1:0][7:0] amount_t;
+
+  function automatic logic [DataBits-1:0] model_add_amount(logic [DataBits-1:0] word,
+                                                          amount_t amount);
     logic [DataBits-1:0] result;
     longint clip;
     longint sum;
     result = word;
     clip = longint'(word[ClipLsb+:ClipBits]);
     for (int c = 0; c < CountersPerWord; c++) begin
-      sum = longint'(word[c*CounterBits+:CounterBits]) + longint'(delta[c]);
+      sum = longint'(word[c*CounterBits+:CounterBits]) + longint'(amount[c]);
       if (sum > longint'(CounterMax)) begin
         clip += sum - longint'(CounterMax);
         sum = longint'(CounterMax);
@@ -603,6 +605,19 @@ module bmb_accum_bank
     result[ClipLsb+:ClipBits] = ClipBits'(clip);
     return result;
   endfunction
+
+  function automatic logic [DataBits-1:0] model_add_delta(logic [DataBits-1:0] word,
+                                                         delta_t delta);
+    amount_t amount;
+    for (int c = 0; c < CountersPerWord; c++) begin
+      amount[c] = 8'(delta[c]);
+    end
+    return model_add_amount(word, amount);
+  endfunction
+
+  if (DeltaBits > 8) begin : gen_amount_check
+    $error("a stage delta does not fit the model's 8-bit amount");
+  end
 
   function automatic logic [DataBits-1:0] model_add(
       logic [DataBits-1:0] word, logic [CountersPerWord-1:0][IncBits-1:0] inc);
@@ -754,31 +769,9 @@ module bmb_accum_bank
   assign track_stored = (hold_valid_q && (hold_row_q == track_row)) ? hold_word_q
       : track_written_q;
 
-  function automatic logic [DataBits-1:0] model_add_pending(
-      logic [DataBits-1:0] word, logic [CountersPerWord-1:0][7:0] pending);
-    logic [DataBits-1:0] result;
-    longint clip;
-    longint sum;
-    result = word;
-    clip = longint'(word[ClipLsb+:ClipBits]);
-    for (int c = 0; c < CountersPerWord; c++) begin
-      sum = longint'(word[c*CounterBits+:CounterBits]) + longint'(pending[c]);
-      if (sum > longint'(CounterMax)) begin
-        clip += sum - longint'(CounterMax);
-        sum = longint'(CounterMax);
-      end
-      result[c*CounterBits+:CounterBits] = CounterBits'(sum);
-    end
-    if (clip > longint'(ClipMax)) begin
-      clip = longint'(ClipMax);
-    end
-    result[ClipLsb+:ClipBits] = ClipBits'(clip);
-    return result;
-  endfunction
-
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    track_known_q |->
-                   track_shadow_q == model_add_pending(track_stored, track_pending_q));
+                   track_shadow_q == model_add_amount(track_stored, track_pending_q));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    track_known_q
                    && track_shadow_q[ClipLsb+:ClipBits] != ClipMax[ClipBits-1:0] |->
