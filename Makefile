@@ -121,7 +121,8 @@ build-soak-accum: $(ACCUM_DIR)/build0/Vtb_accum
 $(addprefix build-result-run-,$(RESULT_BUILDS)): build-result-run-%: $(RESULT_DIR)/build%/Vtb_result
 $(addprefix build-fine-random-,$(FINE_BUILDS)): build-fine-random-%: $(FINE_DIR)/%/Vtb_fine
 $(addprefix build-fine-directed-,$(FINE_BUILDS)): build-fine-directed-%: $(FINE_DIR)/%/Vtb_fine
-build-fine-deadline build-fine-abort build-fine-watchdog build-fine-sweep: $(FINE_DIR)/default/Vtb_fine
+build-fine-deadline build-fine-abort build-fine-watchdog build-fine-burst \
+  build-fine-sweep: $(FINE_DIR)/default/Vtb_fine
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --rtl $(RTL) \

@@ -359,10 +359,11 @@ Watchdog
 ``watchdog_i`` gives up the pixel in progress, which is the lowest pixel whose record has
 not yet been loaded into the output register. The engine is stopped at once. The pixel's
 record gets cause ``CauseWatchdog``, no returns and ``saturated = 0``, and it is loaded as
-soon as the output register is free. If the pixel's words are still arriving, the rest of
-them are taken and dropped. If its buffer is already full, the buffer is released. The
-record waits one cycle when a word of that pixel is still being written into its buffer,
-so that the buffer is never left marked full. Estimation then goes on with the next pixel,
+soon as the output register is free. Every word of the pixel that has not yet arrived is
+taken and dropped when it comes, even while the scan is still on an earlier pixel or after
+the last record has left. If its buffer is already full, the buffer is released. The record
+waits one cycle when a word of that pixel is still being written into its buffer, so that
+the buffer is never left marked full. Estimation then goes on with the next pixel,
 and every pixel still gets exactly one record.
 
 A pulse that comes while a given-up pixel's record is still waiting is merged with it. A
@@ -402,8 +403,9 @@ Two pixel buffers of ``2 * M`` counts each sit behind ``bmb_sram_sp`` (one word
 of four counts per scan word, 3,072 bits each in the default build and 3,584 in
 the wide build, so both map to flip-flops). The scan fills one while
 the engine works on the other, so during a frame ``scan_ready_o`` is low only
-while both are full. Outside a frame it is low, except after a deadline, when
-words are taken and dropped until the next ``start_i``. During the fill we keep each window's arg-max, the saturation flag and
+while both are full. Outside a frame it is low, except after a deadline or a
+run that ended before the words of its given-up pixels arrived, when words are
+taken and dropped until the next ``start_i``. During the fill we keep each window's arg-max, the saturation flag and
 the error flag, so the engine starts with ``p1`` known.
 
 The engine is a sequencer over a small datapath. It first computes ``b``,
@@ -590,6 +592,10 @@ and runs these cases, each checked by compare.py:
    * - ``fine-watchdog``
      - default
      - two frames of random pixels, ``watchdog_i`` after 20 and 21 records of the first
+   * - ``fine-burst``
+     - default
+     - two frames of random pixels, watchdog bursts and give-ups on a multiplier result in
+       the first
    * - ``fine-sweep``
      - default
      - three frames of random pixels, sweeps at ages 16,383 and 16,384 in the second
@@ -604,7 +610,19 @@ stays low. In ``fine-watchdog`` it checks that each watchdog record belongs to t
 whose record was next when the pulse came, and compare.py checks that there are exactly two
 such records with no returns and that every other record matches the model. The first
 pulse gives up a pixel with a full buffer and the second one whose words are still
-arriving, and the testbench prints how many took each way. In
+arriving, and the testbench prints how many took each way.
+
+``fine-burst`` gives up pixels in bursts after 10 and 124 records. Each pulse waits until
+the record of the pixel given up before it is loaded, and a burst stops after three pulses
+that came while the scan was still on an earlier pixel, or at the last pixel, so the second
+burst ends the frame before the scan does. It also pulses three times, after 30, 50 and 70
+records, in a cycle in which a product leaves the multiplier while the next pixel's buffer
+is full, a moment that the testbench takes from the design's state. From the record
+register's port the testbench works out the pixel that each pulse gives up, by the rules
+under Watchdog, and writes these case lines to a file. compare.py checks that exactly those
+records have cause ``CauseWatchdog`` and no returns and that every other record matches the
+model. The run fails when no burst had two such pulses or a multiplier pulse found no
+moment. In
 ``fine-sweep`` the testbench checks ``res_o.stale`` of every record against its own mark,
 set by a sweep at an age of 16,384 or more. It also prints the longest busy stretch without
 a progress pulse.

@@ -138,13 +138,14 @@ module bmb_fine
 
   assign stale_start = frame_i.stale || (ts_sweep_i && ts_aged(timestamp_i, frame_i.timestamp));
 
-  // Watchdog: wd_q gives up the pixel whose record is next; skip_q drops the rest of its words
+  // Watchdog: wd_q gives up the pixel whose record is next
   logic                                          wd_hit;
   logic                                          wd_q;
-  logic                                          skip_q;
   logic                                          skip_now;
   logic                                          load_watchdog;
   logic                                          fill_on_engine;
+  logic                                          fill_given_up;
+  logic                                          fill_done;
 
   // Buffer state
   logic [               1:0]                     buf_full_q;
@@ -335,7 +336,16 @@ module bmb_fine
   assign load_watchdog = active_q && !dead_q && !deadline && wd_q && out_free
                        && (eng_pixel_q < PixelCountBits'(Pixels))
                        && !(st_valid_q && (st_buf_q == eng_buf_q));
-  assign skip_now = skip_q || (load_watchdog && fill_on_engine);
+
+  // Several pixels can be given up before the fill reaches them, so every word of a pixel
+  // whose record is already loaded is dropped, not only the rest of the one being filled
+  assign fill_given_up = fill_pixel_q < eng_pixel_q;
+  assign skip_now = fill_given_up || (load_watchdog && fill_on_engine);
+
+  // The last record can leave while given-up pixels' words still arrive, and those are then
+  // dropped until the next start
+  assign fill_done = (fill_pixel_q == PixelCountBits'(Pixels))
+                   || (take && fill_last && (fill_pixel_q == PixelCountBits'(Pixels - 1)));
 
   always_comb begin
     record = '0;
@@ -365,7 +375,6 @@ module bmb_fine
       drop_q           <= 1'b0;
       flush_cause_q    <= CauseDeadline;
       wd_q             <= 1'b0;
-      skip_q           <= 1'b0;
       frame_q          <= '0;
       fill_buf_q       <= 1'b0;
       fill_pixel_q     <= '0;
@@ -439,10 +448,10 @@ module bmb_fine
       end else if (eng_pixel_q == PixelCountBits'(Pixels)) begin
         wd_q <= 1'b0;
       end
-      skip_q <= skip_now && !(take && fill_last);
       if (res_valid_q && res_ready_i && last_q) begin
         active_q <= 1'b0;
         last_q   <= 1'b0;
+        drop_q   <= drop_q || (!dead_q && !fill_done);
       end
 
       // Deadline: stop filling and estimating, the rest of the frame gets deadline records
@@ -451,7 +460,6 @@ module bmb_fine
         drop_q        <= 1'b1;
         flush_cause_q <= CauseDeadline;
         wd_q          <= 1'b0;
-        skip_q        <= 1'b0;
         buf_full_q    <= '0;
       end
       if (late_i && active_q) begin
@@ -466,7 +474,6 @@ module bmb_fine
         drop_q        <= 1'b0;
         flush_cause_q <= frame_i.aborted ? CauseSequence : CauseDeadline;
         wd_q          <= 1'b0;
-        skip_q        <= 1'b0;
         frame_q       <= frame_i;
         frame_q.stale <= stale_start;
         fill_buf_q    <= 1'b0;
@@ -502,9 +509,11 @@ module bmb_fine
   // An aborted frame never reads the scan, and a given-up pixel is never estimated
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    active_q && frame_q.aborted |-> !scan_ready_o && dead_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) skip_q |-> !st_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_given_up |-> !st_valid_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_watchdog |-> !buf_full_q[eng_buf_q]
                                                                           || !fill_on_engine);
+  // The engine starts only on its own pixel's words
+  assert property (@(posedge clk_i) disable iff (!rst_ni) eng_start |-> fill_pixel_q > eng_pixel_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ctx_valid_i |-> {1'b0, ctx_i.pixel} < (PixelBits + 1)'(Pixels));
   // Words of half 1 come only while a frame is estimated, in pixel and word order

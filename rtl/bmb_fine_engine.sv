@@ -205,6 +205,7 @@ module bmb_fine_engine
   ) u_mul (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
+      .flush_i  (flush_i),
       .valid_i  (mul_issue_q),
       .a_i      (mul_a_q),
       .b_i      (mul_b_q),
@@ -635,9 +636,11 @@ module bmb_fine_engine
         default: state_q <= StIdle;
       endcase
 
+      // A flush also cancels the multiplier, or its products would reach the next pixel
       if (flush_i) begin
-        state_q <= StIdle;
-        list_q  <= '0;
+        state_q     <= StIdle;
+        list_q      <= '0;
+        mul_issue_q <= 1'b0;
       end
     end
   end
@@ -679,14 +682,7 @@ module bmb_fine_engine
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> idle_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) ack_i |-> done_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   mul_valid |-> (state_q == StMulWait) || flush_i || $past(
-      flush_i
-  ) || $past(
-      flush_i, 2
-  ) || $past(
-      flush_i, 3
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_valid |-> state_q == StMulWait);
   // A significant peak leaves a positive signal sum, and its centroid stays inside the span
   assert property (@(posedge clk_i) disable iff (!rst_ni) div_start |-> ssum_q != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)

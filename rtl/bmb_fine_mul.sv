@@ -1,9 +1,11 @@
-// Unsigned 24 by 24 multiplier of the fine estimator, two pipeline stages.
+// Unsigned 24 by 24 multiplier of the fine estimator, two pipeline stages. A flush drops
+// every product in flight.
 module bmb_fine_mul #(
     parameter int unsigned OperandBits = 24
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
+    input  logic                     flush_i,
     input  logic                     valid_i,
     input  logic [  OperandBits-1:0] a_i,
     input  logic [  OperandBits-1:0] b_i,
@@ -40,7 +42,7 @@ module bmb_fine_mul #(
       part_hh_q    <= '0;
       part_valid_q <= 1'b0;
     end else begin
-      part_valid_q <= valid_i;
+      part_valid_q <= valid_i && !flush_i;
       if (valid_i) begin
         part_ll_q <= PartBits'(a_low) * PartBits'(b_low);
         part_lh_q <= PartBits'(a_low) * PartBits'(b_high);
@@ -63,7 +65,7 @@ module bmb_fine_mul #(
       product_o <= '0;
       valid_o   <= 1'b0;
     end else begin
-      valid_o <= part_valid_q;
+      valid_o <= part_valid_q && !flush_i;
       if (part_valid_q) begin
         product_o <= sum;
       end
@@ -73,6 +75,7 @@ module bmb_fine_mul #(
   // Assertions
 `ifndef SYNTHESIS
   initial assert (OperandBits % 2 == 0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> !valid_o);
 `endif
 
 endmodule

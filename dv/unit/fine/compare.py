@@ -143,7 +143,15 @@ def main():
     parser.add_argument("--directed", action="store_true")
     parser.add_argument("--watchdog", type=int, default=0,
                         help="watchdog records expected in the first frame")
+    parser.add_argument("--given-up",
+                        help="file of the case lines whose pixels the watchdog gave up")
     args = parser.parse_args()
+    given_up = None
+    if args.given_up:
+        given_up = {line[0] for line in read_ints(args.given_up)}
+        args.watchdog = len(given_up)
+        if not given_up:
+            sys.exit("compare: FAIL, no given-up pixel in " + args.given_up)
 
     estimate_pixel = load_model(args.model)
     case_lines = read_ints(args.cases)
@@ -197,10 +205,20 @@ def main():
             if saturated != 0 or any(record[6:]):
                 fail("deadline record with saturation or returns")
             continue
-        # A pixel given up by the watchdog has no returns and no flags; tb_fine checks which
+        # A pixel given up by the watchdog has no returns and no flags. Without a list of the
+        # given-up lines tb_fine checks which pixels they are.
+        if given_up is not None and line in given_up:
+            watchdog_records += 1
+            if cause != CAUSE_WATCHDOG:
+                fail(f"cause {cause} on a given-up pixel, expected {CAUSE_WATCHDOG}")
+            elif saturated != 0 or any(record[6:]):
+                fail("watchdog record with saturation or returns")
+            continue
         if cause == CAUSE_WATCHDOG and case[2] != CAUSE_WATCHDOG:
             watchdog_records += 1
-            if frame != 0 or watchdog_records > args.watchdog:
+            if given_up is not None:
+                fail("watchdog record on a pixel that was not given up")
+            elif frame != 0 or watchdog_records > args.watchdog:
                 fail("watchdog record without a pulse")
             if saturated != 0 or any(record[6:]):
                 fail("watchdog record with saturation or returns")

@@ -112,6 +112,7 @@ module tb_fine;
   end
 
   // Run controls
+  typedef int int_queue_t[$];
   int cases_fd;
   int records_fd;
   int ecc_line = -1;
@@ -152,9 +153,36 @@ module tb_fine;
   int quiet_cycles;
   int worst_quiet = 0;
 
+  // Watchdog bursts and give-ups on a multiplier result, with the given-up pixels written to
+  // given_up_fd as case lines
+  int burst_after[$];
+  int mul_after[$];
+  int given_up_fd;
+  int given_up[int];
+  int scan_pixel;
+  int loaded_pixel;
+  int give_up_behind = 0;
+  int burst_behind_most = 0;
+  int give_up_mul = 0;
+  int scan_after_end = 0;
+  bit frame_running;
+  bit planned_give_ups;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
   end
+
+  function automatic int_queue_t parse_list(string list);
+    int_queue_t values;
+    int start = 0;
+    for (int i = 0; i <= list.len(); i++) begin
+      if (i == list.len() || list[i] == ",") begin
+        values.push_back(list.substr(start, i - 1).atoi());
+        start = i + 1;
+      end
+    end
+    return values;
+  endfunction
 
   function automatic bit read_int(output int value);
     int code;
@@ -237,6 +265,7 @@ module tb_fine;
     int late = 0;
     bit taken;
     for (int p = 0; p < Pixels; p++) begin
+      scan_pixel = p;
       for (int w = 0; w < FineWords; w++) begin
         int window = w / WindowWords;
         int first_bin = 4 * (w % WindowWords);
@@ -279,11 +308,13 @@ module tb_fine;
         end
       end
     end
+    scan_pixel = Pixels;
     scan_valid <= 1'b0;
   endtask
 
   task automatic collect_records();
     int expected_pixel = 0;
+    bit planned;
     while (expected_pixel < Pixels) begin
       @(negedge clk);
       if (res_valid && res_ready) begin
@@ -301,7 +332,10 @@ module tb_fine;
         if (res_word.stale) begin
           stale_records++;
         end
-        if (res.status.cause == CauseWatchdog && cause[res.pixel] != int'(CauseWatchdog)) begin
+        planned = planned_give_ups && frame_index == 0
+                && (int'(res.pixel) inside {watchdog_pixels});
+        if (res.status.cause == CauseWatchdog
+            && (cause[res.pixel] != int'(CauseWatchdog) || planned)) begin
           watchdog_records++;
           if (!(int'(res.pixel) inside {watchdog_pixels})) begin
             $error("frame %0d: watchdog record for pixel %0d, pulses came at pixels %p",
@@ -326,6 +360,9 @@ module tb_fine;
                   res.ret[1].range_mm, res.ret[1].intensity, res.ret[1].confidence);
         expected_pixel++;
         records_seen++;
+        if (expected_pixel == Pixels && scan_pixel < Pixels) begin
+          scan_after_end++;
+        end
       end
       @(posedge clk);
       res_ready <= ($urandom_range(99) < ready_percent);
@@ -346,6 +383,103 @@ module tb_fine;
       watchdog <= 1'b1;
       @(posedge clk);
       watchdog <= 1'b0;
+    end
+  endtask
+
+  // Highest pixel whose record has been loaded into the output register in this frame
+  always @(negedge clk) begin
+    if (start) begin
+      loaded_pixel <= -1;
+    end else if (res_valid && int'(res.pixel) > loaded_pixel) begin
+      loaded_pixel <= int'(res.pixel);
+    end
+  end
+
+  // One pulse, sampled at the next rising edge. It gives up the lowest pixel whose record has
+  // not been loaded after that edge, which is also the one waiting when it merges with an
+  // earlier pulse. Returns that pixel, or Pixels when the pulse is ignored.
+  task automatic pulse_watchdog(int line_base, output int pixel);
+    int fill_pixel;
+    watchdog <= 1'b1;
+    fill_pixel = scan_pixel;
+    @(negedge clk);
+    watchdog <= 1'b0;
+    pixel = loaded_pixel;
+    if (res_valid && int'(res.pixel) > pixel) begin
+      pixel = int'(res.pixel);
+    end
+    pixel++;
+    if (pixel < Pixels) begin
+      given_up[line_base+pixel] = 1;
+      watchdog_pixels.push_back(pixel);
+      if (fill_pixel < pixel) begin
+        give_up_behind++;
+      end
+    end
+  endtask
+
+  // A burst gives up one pixel after the other, each pulse once the last given-up record is
+  // loaded, until three of them came while the scan was still on an earlier pixel or the
+  // frame's last pixel is given up
+  localparam int unsigned BurstPulses = 10;
+  localparam int unsigned BurstBehind = 3;
+
+  task automatic send_burst(int line_base);
+    int pixel;
+    int behind_start = give_up_behind;
+    for (int pulse = 0; pulse < BurstPulses; pulse++) begin
+      pulse_watchdog(line_base, pixel);
+      if (pixel >= Pixels || pixel == Pixels - 1) begin
+        break;
+      end
+      while (loaded_pixel < pixel) begin
+        @(negedge clk);
+      end
+      if (give_up_behind - behind_start >= BurstBehind) begin
+        break;
+      end
+    end
+    if (give_up_behind - behind_start > burst_behind_most) begin
+      burst_behind_most = give_up_behind - behind_start;
+    end
+  endtask
+
+  // Gives up the engine's pixel in a cycle in which a product leaves the multiplier while the
+  // next pixel's buffer is full, so the next pixel starts two cycles later. The design's state
+  // only times the pulse, and the records are checked as for any other give-up.
+  task automatic send_mul_give_up(int line_base);
+    int pixel;
+    @(negedge clk);
+    while (records_seen < Pixels - 2) begin
+      if (dut.u_engine.mul_valid && dut.buf_full_q[!dut.eng_buf_q]
+          && int'(dut.eng_pixel_q) < Pixels - 1) begin
+        pulse_watchdog(line_base, pixel);
+        give_up_mul++;
+        return;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic send_watchdog_plan(int line_base);
+    int burst_index = 0;
+    int mul_index = 0;
+    if (frame_index != 0) begin
+      return;
+    end
+    while (burst_index < burst_after.size() || mul_index < mul_after.size()) begin
+      bit bursts_done = burst_index == burst_after.size();
+      if (mul_index < mul_after.size()
+          && (bursts_done || mul_after[mul_index] < burst_after[burst_index])) begin
+        wait (records_seen >= mul_after[mul_index]);
+        send_mul_give_up(line_base);
+        mul_index++;
+      end else begin
+        wait (records_seen >= burst_after[burst_index]);
+        @(negedge clk);
+        send_burst(line_base);
+        burst_index++;
+      end
     end
   endtask
 
@@ -443,13 +577,16 @@ module tb_fine;
     frame_start_cycle = cycle;
     records_seen = 0;
     deadline_sent = 1'b0;
+    frame_running = 1'b1;
     fork
       drive_scan(line_base);
       collect_records();
       send_deadline();
       send_watchdogs();
+      send_watchdog_plan(line_base);
       send_sweeps();
     join
+    frame_running = 1'b0;
     res_ready <= 1'b0;
     @(posedge clk);
     if (busy) begin
@@ -487,16 +624,17 @@ module tb_fine;
     end
   end
 
-  // Cycle watchdog
+  // Cycle watchdog, also for a scan that is still waiting after the last record
   always @(posedge clk) begin
-    if (rst_n && busy && (cycle - frame_start_cycle > WatchdogCycles)) begin
-      $fatal(1, "watchdog: frame %0d still busy after %0d cycles", frame_index, WatchdogCycles);
+    if (rst_n && (busy || frame_running) && (cycle - frame_start_cycle > WatchdogCycles)) begin
+      $fatal(1, "watchdog: frame %0d not finished after %0d cycles", frame_index, WatchdogCycles);
     end
   end
 
   initial begin
     string cases_path;
     string records_path;
+    string given_up_path;
     int value;
     int line_base = 0;
 
@@ -506,7 +644,8 @@ module tb_fine;
             "records=%s", records_path
         )) begin
       $fatal(1, {"usage: +cases=FILE +records=FILE [+ecc_line=N] [+deadline_after=N]",
-                 " [+abort_first] [+watchdog_after=N,M] [+sweep_after=N]"});
+                 " [+abort_first] [+watchdog_after=N,M] [+burst_after=N,...] [+mul_after=N,...]",
+                 " [+given_up=FILE] [+sweep_after=N]"});
     end
     begin
       string list;
@@ -522,6 +661,19 @@ module tb_fine;
         end
       end
     end
+    begin
+      string list;
+      if ($value$plusargs("burst_after=%s", list)) begin
+        burst_after = parse_list(list);
+      end
+      if ($value$plusargs("mul_after=%s", list)) begin
+        mul_after = parse_list(list);
+      end
+    end
+    planned_give_ups = burst_after.size() != 0 || mul_after.size() != 0;
+    if (planned_give_ups && watchdog_after.size() != 0) begin
+      $fatal(1, "+watchdog_after does not mix with +burst_after or +mul_after");
+    end
     abort_first = $test$plusargs("abort_first");
     void'($value$plusargs("sweep_after=%d", sweep_after));
     void'($value$plusargs("ecc_line=%d", ecc_line));
@@ -532,6 +684,13 @@ module tb_fine;
     records_fd = $fopen(records_path, "w");
     if (cases_fd == 0 || records_fd == 0) begin
       $fatal(1, "cannot open %s or %s", cases_path, records_path);
+    end
+    given_up_fd = 0;
+    if ($value$plusargs("given_up=%s", given_up_path)) begin
+      given_up_fd = $fopen(given_up_path, "w");
+      if (given_up_fd == 0) begin
+        $fatal(1, "cannot open %s", given_up_path);
+      end
     end
 
     for (int i = 0; i < HeaderFields; i++) begin
@@ -597,9 +756,29 @@ module tb_fine;
       $display("tb_fine: given up while its words arrived %0d, with a full buffer %0d",
                give_up_filling, give_up_full);
     end
-    if (watchdog_records != watchdog_after.size()) begin
+    if (planned_give_ups) begin
+      $display("tb_fine: %0d pixels given up, %0d while the scan was on an earlier pixel",
+               given_up.size(), give_up_behind);
+      $display("tb_fine: %0d on a multiplier result with the next buffer full, %0d frames ended %s",
+               give_up_mul, scan_after_end, "with the scan on a given-up pixel");
+      if (watchdog_records != given_up.size()) begin
+        $error("%0d watchdog records for %0d given-up pixels", watchdog_records, given_up.size());
+        errors++;
+      end
+      if ((burst_after.size() != 0 && burst_behind_most < 2)
+          || give_up_mul != mul_after.size()) begin
+        $error("the pulses did not reach the cases they were meant for");
+        errors++;
+      end
+    end else if (watchdog_records != watchdog_after.size()) begin
       $error("%0d watchdog records for %0d pulses", watchdog_records, watchdog_after.size());
       errors++;
+    end
+    if (given_up_fd != 0) begin
+      foreach (given_up[line]) begin
+        $fdisplay(given_up_fd, "%0d", line);
+      end
+      $fclose(given_up_fd);
     end
     if (sweep_after >= 0) begin
       $display("tb_fine: sweep marked the second frame after %0d records, %0d stale records",
