@@ -481,6 +481,8 @@ From the same cycle the sweep walks the table, pixel 0 to ``Cfg.Pixels - 1``, on
 It reads every entry that is valid and not stale, corrects it, and sets its stale flop when
 the corrected timestamp is 16,384 ticks or more older than the sweep time, or when a slice is
 uncorrectable or has an address error. Its reads count in the table counters like any other.
+It passes over entries 0 and 1 while the self-test holds them (``lg_hold_i``, from step 6 to
+the end of the self-test), so the self-test reads back its records as it wrote them.
 The sweep writes nothing into the SRAM, so a bit error can never remove or forge a stale
 mark. It keeps the port for three more cycles after the last pixel, so that the marks of its
 last reads land before any write, and the whole walk takes ``Cfg.Pixels + 3`` cycles.

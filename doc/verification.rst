@@ -535,6 +535,11 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
      - PSLVERR on the three refused starts and on the enable, ``SELFTEST_STATUS`` DONE with
        every pass bit, the SELF_TEST event and vector, entries 0 and 1 EMPTY and every other
        entry as the model holds it (:doc:`interface`, Self-test)
+   * - ``test-top-selftest_sweep``
+     - On the idle block with ``TS_PRESCALE`` 0, 21 self-tests whose GO access phase ends 70
+       to 50 cycles before the timestamp crosses a multiple of 32,768
+     - ``SELFTEST_STATUS`` 0x0000_3F02, and per run ``SWEEPS`` +1, ``SWEEP_MARKED`` +0 and
+       ``TABLE_UNCORRECTABLE`` +1 (:doc:`result_store`, Wrap sweep)
    * - ``test-top-selftest_timeout``
      - On the idle block after reset, with every assertion of the design on: two self-tests
        with the table answers held back from the self-test (``u_regs.u_selftest.lg_rsp_valid_i``
@@ -1122,6 +1127,10 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        ``ECC_UNCORRECTABLE`` unchanged, ``EVENT_STATUS`` 0xC000, entries 0 and 1 EMPTY and
        the other 126 unchanged, GO refused while enabled and during a frame
      - :doc:`interface`, Self-test
+   * - ``test-top-selftest_sweep``
+     - 21 of 21 runs 0x0000_3F02, each sweep in its planned cycle while the self-test was
+       busy, ``SWEEP_MARKED`` +0 and ``TABLE_UNCORRECTABLE`` +1 in every run
+     - :doc:`registers`, Self-test
    * - ``test-top-inject_single``
      - 234 flips (3 columns of 39 bits, coarse and fine half), 186 in data or check bits:
        ``ECC_CORRECTED`` 186, ``ECC_UNCORRECTABLE`` 0, no pixel flagged, 512 records exact

@@ -62,6 +62,7 @@ module bmb_regs
     input  lg_rsp_t                           lg_rsp_i,
     output lg_inject_t                        lg_inject_o,
     input  logic                              lg_inject_done_i,
+    output logic                              lg_hold_o,
     input  logic          [   IrqSources-1:0] irq_event_i,
     output logic                              irq_o
 );
@@ -591,7 +592,8 @@ module bmb_regs
       .lg_abandon_o     (st_lg_abandon),
       .lg_open_i        (st_lg_open),
       .lg_inject_o      (st_lg_inject),
-      .lg_inject_done_i (lg_inject_done_i && selftest_busy)
+      .lg_inject_done_i (lg_inject_done_i && selftest_busy),
+      .lg_hold_o        (lg_hold_o)
   );
 
   assign maint_valid_o = host_maint_owns ? host_maint_valid : st_maint_valid;

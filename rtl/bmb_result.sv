@@ -55,6 +55,7 @@ module bmb_result
     output lg_rsp_t    lg_rsp_o,
     input  lg_inject_t lg_inject_i,
     output logic       lg_inject_done_o,
+    input  logic       lg_hold_i,
     output logic       evt_table_error_o,
     output logic       evt_table_corrected_o
 );
@@ -281,6 +282,7 @@ module bmb_result
       .lg_rsp_o        (lg_rsp_o),
       .lg_inject_i     (lg_inject_i),
       .lg_inject_done_o(lg_inject_done_o),
+      .lg_hold_i       (lg_hold_i),
       .writes_o        (stat_o.table_updates),
       .corrected_o     (stat_o.table_corrected),
       .uncorrectable_o (stat_o.table_uncorrectable),

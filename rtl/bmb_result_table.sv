@@ -39,6 +39,7 @@ module bmb_result_table
     output lg_rsp_t    lg_rsp_o,
     input  lg_inject_t lg_inject_i,
     output logic       lg_inject_done_o,
+    input  logic       lg_hold_i,
 
     // Counters and events
     output logic [31:0] writes_o,
@@ -58,6 +59,7 @@ module bmb_result_table
   localparam int unsigned WordBits = Slices * ColumnBits;
   localparam int unsigned PaddedBits = Slices * SliceData;
   localparam int unsigned WaitBits = $clog2(HostWaitMax + 1);
+  localparam int unsigned HeldEntries = 2;
 
   // Field positions in P = {record[127:120], record[112:0]}
   localparam int unsigned BodyRestBits = $bits(rec_body_t) - PixelBits;
@@ -117,6 +119,7 @@ module bmb_result_table
   logic                        gnt_update;
   logic                        gnt_host;
   logic                        sweep_live;
+  logic                        sweep_held;
   logic                        sram_req;
   logic                        sram_we;
   logic      [    RowBits-1:0] sram_addr;
@@ -198,9 +201,12 @@ module bmb_result_table
   assign host_needs_port = host_busy_q && !host_issued_q;
   assign host_urgent = host_wait_q == WaitBits'(HostWaitMax);
 
-  // Arbitration: the sweep holds the port for its whole walk
+  // Arbitration: the sweep holds the port for its whole walk. It passes over the self-test's
+  // entries while they are held, so that a sweep between a table write of the self-test and
+  // its read-back can never mark the entry stale.
   assign sweep_live = valid_q[RowBits'(sweep_pixel_i)] && !stale_q[RowBits'(sweep_pixel_i)];
-  assign gnt_sweep = sweep_read_i && sweep_live;
+  assign sweep_held = lg_hold_i && (32'(sweep_pixel_i) < HeldEntries);
+  assign gnt_sweep = sweep_read_i && sweep_live && !sweep_held;
   assign gnt_update = !sweep_busy_i && upd_valid_i && !(host_urgent && host_needs_port);
   assign gnt_host = !sweep_busy_i && host_needs_port && !gnt_update;
   assign upd_ready_o = gnt_update;
@@ -554,6 +560,10 @@ module bmb_result_table
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {gnt_sweep, gnt_update, gnt_host}
   ));
+  a_sweep_skips_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      lg_hold_i, 2
+  ) && s2_mark |-> 32'(s2_pixel_q) >= HeldEntries);
   a_sweep_reads_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_busy_i |-> !sram_we);
   a_sweep_no_flag_write :

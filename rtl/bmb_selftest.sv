@@ -4,6 +4,7 @@
 // record and read back, and finally the histogram words are zeroed and the two entries
 // emptied and checked. Each read is compared with its expected result, the pass bits are
 // published together with DONE at the end, and a one-cycle event goes to the interrupt queue.
+// From step 6 on we hold last-good entries 0 and 1, which keeps the wrap sweep off them.
 // A step that gets no answer within its bound ends the run early with a timeout, and its
 // request, if still open, keeps the port until the unit behind it is done with it.
 module bmb_selftest
@@ -45,7 +46,8 @@ module bmb_selftest
     output logic                    lg_abandon_o,
     input  logic                    lg_open_i,
     output lg_inject_t              lg_inject_o,
-    input  logic                    lg_inject_done_i
+    input  logic                    lg_inject_done_i,
+    output logic                    lg_hold_o
 );
 
   localparam int unsigned Steps = 20;
@@ -53,6 +55,7 @@ module bmb_selftest
   localparam int unsigned PassBits = 6;
   localparam int unsigned BoundBits = 13;
   localparam int unsigned Bound = 1 << BoundBits;
+  localparam int unsigned FirstTableStep = 6;
 
   // Pass bits of SELFTEST_STATUS, from bit 8 on
   localparam int unsigned PassCorrected = 0;
@@ -170,6 +173,7 @@ module bmb_selftest
   logic    [      PassBits-1:0] pass_q;
   logic                         done_q;
   logic                         event_q;
+  logic                         lg_hold_q;
 
   // Step bound and the request left open by a timeout
   logic    [     BoundBits-1:0] wait_q;
@@ -271,6 +275,7 @@ module bmb_selftest
       pass_q              <= '0;
       done_q              <= 1'b0;
       event_q             <= 1'b0;
+      lg_hold_q           <= 1'b0;
       wait_q              <= '0;
       timeout_q           <= 1'b0;
       maint_hold_q        <= 1'b0;
@@ -313,6 +318,9 @@ module bmb_selftest
         end
 
         StPrepare: begin
+          if (32'(step_q) == FirstTableStep) begin
+            lg_hold_q <= 1'b1;
+          end
           ran_q[step.pass_bit] <= 1'b1;
           inject_seen_q <= 1'b0;
           rsp_seen_q <= 1'b0;
@@ -366,9 +374,10 @@ module bmb_selftest
         end
 
         StDone: begin
-          wait_q  <= '0;
-          pass_q  <= ok_q & ran_q;
-          done_q  <= 1'b1;
+          lg_hold_q <= 1'b0;
+          wait_q <= '0;
+          pass_q <= ok_q & ran_q;
+          done_q <= 1'b1;
           event_q <= 1'b1;
           state_q <= StIdle;
         end
@@ -423,6 +432,7 @@ module bmb_selftest
   assign pending_o = pending;
   assign event_o = event_q;
   assign lg_abandon_o = timeout;
+  assign lg_hold_o = lg_hold_q;
 
   // Maintenance requests and histogram injection
   assign maint_valid_o = (state_q == StIssue) && hist_op;
@@ -509,6 +519,9 @@ module bmb_selftest
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       timeout |=> state_q == StDone && !maint_valid_o && !lg_req_valid_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) timeout_o |-> done_o && !busy_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lg_req_valid_o && (lg_req_o.op != LgRead) |-> lg_hold_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !busy_o |-> !lg_hold_o);
 
   // No answer is taken once its step has ended, and no request goes out while one is open
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -161,6 +161,7 @@ module bmb_tcspc
   lg_rsp_t    lg_rsp;
   lg_inject_t lg_inject;
   logic       lg_inject_done;
+  logic       lg_hold;
 
   // Accumulator maintenance, injection and ECC events
   logic       maint_valid;
@@ -434,6 +435,7 @@ module bmb_tcspc
     .lg_rsp_o             (lg_rsp),
     .lg_inject_i          (lg_inject),
     .lg_inject_done_o     (lg_inject_done),
+    .lg_hold_i            (lg_hold),
     .evt_table_error_o    (evt_table_error),
     .evt_table_corrected_o(evt_table_corrected)
   );
@@ -486,6 +488,7 @@ module bmb_tcspc
     .lg_rsp_i         (lg_rsp),
     .lg_inject_o      (lg_inject),
     .lg_inject_done_i (lg_inject_done),
+    .lg_hold_o        (lg_hold),
     .irq_event_i      (irq_event),
     .irq_o            (irq_o)
   );

@@ -294,6 +294,7 @@ module bmb_tb_top;
   `include "bmb_top_markers.svh"
   `include "bmb_top_host_inject.svh"
   `include "bmb_top_selftest_bound.svh"
+  `include "bmb_top_selftest_sweep.svh"
   `include "bmb_top_fine_step.svh"
   `include "bmb_top_maint_bound.svh"
   `include "bmb_top_record_stall.svh"

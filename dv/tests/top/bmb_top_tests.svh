@@ -1430,6 +1430,7 @@
       "host_inject_meet": test_host_inject_meet();
       "host_lg_inject": test_host_lg_inject();
       "selftest_timeout": test_selftest_timeout();
+      "selftest_sweep": test_selftest_sweep();
       "table_check_count": test_table_check_count();
       "step": test_step();
       "maint_stream": test_maint_stream();

@@ -116,6 +116,7 @@ module tb_result
       .lg_rsp_o             (lg_rsp),
       .lg_inject_i          (lg_inject),
       .lg_inject_done_o     (lg_inject_done),
+      .lg_hold_i            (1'b0),
       .evt_table_error_o    (evt_table_error),
       .evt_table_corrected_o(evt_table_corrected)
   );
