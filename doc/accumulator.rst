@@ -272,7 +272,8 @@ ECC
 
 Every word read by the pipeline or the scan is checked slice by slice. The worst slice
 decides the event for the word: an address error over a double-bit (or other
-uncorrectable) error over a corrected error.
+uncorrectable) error over a corrected error. When two slices of a word have the same worst
+kind, the lowest of them is logged.
 
 * A corrected word continues with the corrected data and is written back under a fresh code,
   either by the hold stage or as a zero word by the scan. The event is ``EccCorrected``.

@@ -1041,7 +1041,7 @@ Where requests meet
      - The sweep goes first, then updates, then the APB read. The read returns the entry
        before or after an update, never a mix.
    * - Wrap sweep and an update of the same entry
-     - The update wins and clears the entry's stale mark. The sweep reads the entry again.
+     - The update wins and clears the entry's stale mark.
    * - A record committed in the cycle the sweep marks it
      - The mark counts, and the record is dropped into ``RING_DROP_AGE``.
 

@@ -383,6 +383,8 @@ What is not covered
   Paths that cross from one unit into another are covered only by the 30% budget on each
   side.
 * Parasitics are extracted at one RC corner and used for both timing corners.
+* The slacks include no clock uncertainty and no timing derate, so they hold no margin for
+  clock jitter or on-chip variation.
 * The macros are timed with the placeholder ``fakeram7`` models. The run stops at the final
   database and writes no GDS.
 * No antenna, density or KLayout DRC sign-off beyond what the flow does by default, and no

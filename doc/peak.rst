@@ -304,7 +304,10 @@ cycle gives up the next pixel one cycle later. A pulse between pixels (the previ
 written, no word of the next taken yet) gives up the next pixel. A pulse while idle, after a
 deadline or once every entry has been written is ignored. ``busy_o`` stays high until a
 dropped finish has passed, so the next frame's pixel 0 can never meet it. The sequencer
-counts every pulse, also an ignored one.
+counts every pulse, also an ignored one. A healthy search makes no progress for up to 20
+cycles while it waits for its first word and after its last one, so ``WATCHDOG`` must be
+above 20. The figure is derived from the entry latency of 21 cycles after the last word,
+the longer of the two waits.
 
 ``start_i`` while busy is a protocol error. It is flagged by an assertion and ignored.
 

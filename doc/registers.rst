@@ -62,12 +62,16 @@ The others take wait states, as listed below, where ``t`` is the cycle of the se
    * - Read or write of any register not named below
      - 0
      -
+   * - Read refused for its address or index, and write of a read-only register
+     - 0
+     -
    * - Read of ``LOSS`` or ``CONTEXT``
      - 1
      - The pixel index goes to the ingress or the fine estimator from the setup phase on,
        and the entry arrives one cycle later.
-   * - Write of an idle-only register (``RW idle`` in the map), and a write of
-       ``MAINT_CTRL`` with GO and WRITE set
+   * - Write of an idle-only register (``RW idle`` in the map), also when it is refused for
+       another reason (index, ``PSTRB``, range), and a write of ``MAINT_CTRL`` with GO and
+       WRITE set
      - 1
      - ``STATUS.IDLE`` is sampled in the first access cycle and decides ``PSLVERR`` in the
        next.
@@ -210,7 +214,8 @@ the same cycle, and the result store restarts its own pointers, so ``RING_WPTR``
 from that cycle on. A write of 1 while the ring is already enabled changes nothing. The host
 writes ``RING_RPTR`` after it has consumed records. ``RING_LEVEL`` sets the threshold on
 unread records. ``STATUS.RING_REARM`` reads 1 while the ring writer waits after an enable
-for the responses of the earlier rings' bursts, as described in :doc:`result_store`
+for the responses of the earlier rings' bursts, from the cycle after the enabling write takes
+effect until every earlier burst has its response, as described in :doc:`result_store`
 (Disabling and enabling).
 
 Interrupts
@@ -291,9 +296,11 @@ An event in the same cycle as the clear is logged.
 The log is read through a snapshot, so that the six registers always describe one event. A
 read of ``ERRLOG_KIND`` returns the live kind, slice and half and copies the rest of the log
 into the snapshot in its setup phase. ``ERRLOG_BANK`` to ``ERRLOG_FRAME`` then read the
-snapshot, even when a new event replaces the logged one in between. Reset and every write
-to ``ERRLOG_KIND`` clear the snapshot's valid bit, and without a valid snapshot these five
-registers read NO-SNAPSHOT (0x8000_0004). A handler therefore reads ``ERRLOG_KIND`` first,
+snapshot, even when a new event replaces the logged one in between. A read of
+``ERRLOG_KIND`` takes the snapshot also when the log is empty, and ``ERRLOG_BANK`` to
+``ERRLOG_FRAME`` then read 0. Reset and every write to ``ERRLOG_KIND`` clear the snapshot's
+valid bit, and without a valid snapshot these five registers read NO-SNAPSHOT
+(0x8000_0004). A handler therefore reads ``ERRLOG_KIND`` first,
 then the other five, and finally writes ``ERRLOG_KIND`` to clear the log.
 
 Maintenance
@@ -391,17 +398,19 @@ accumulator alter the next write to the bank and row in ``INJECT_ADDR``, in the 
 by ``INJECT_CTRL.SLICE``: the 39 bits of the macro word are XORed with ``INJECT_FLIP`` and
 ``INJECT_FLIP_HIGH``, and the check bits are computed over the address XORed with
 ``INJECT_FOLD``. When that write has happened, the accumulator reports it and ARM is
-cleared. The accumulator needs its arm input low between two injections, so an ARM write in
-the cycle that clears ARM reaches the accumulator one cycle later. ARM reads 1 from the
-cycle after that write all the same, because it shows the pending arm, so an ARM that
-reads 1 always means that the next write to the word will be altered.
+cleared. A write of ARM = 0 disarms a pending injection. The accumulator needs its arm input
+low between two injections, so an ARM write in the cycle that clears ARM reaches the
+accumulator one cycle later. ARM reads 1 from the cycle after that write all the same,
+because it shows the pending arm, so an ARM that reads 1 always means that the next write to
+the word will be altered.
 
 The ``LG_INJECT`` registers do the same for the last-good table. With
 ``LG_INJECT_CTRL.ARM`` set, the result store alters the next write of the entry of
 ``LG_INJECT_CTRL.PIXEL`` in slice ``LG_INJECT_CTRL.SLICE``: the 64 bits of the table macro
 word are XORed with ``LG_INJECT_FLIP`` and ``LG_INJECT_FLIP_HIGH``, and the check bits are
 computed over the pixel index XORed with ``LG_INJECT_FOLD``. ARM is cleared by the result
-store's report, with the same rule for an ARM write in that cycle.
+store's report, with the same rule for an ARM write in that cycle, and a write of ARM = 0
+disarms a pending injection.
 
 While the self-test runs it drives both injections itself. An injection the host has armed
 is held back and reaches the accumulator or the result store again when the self-test ends,

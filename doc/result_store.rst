@@ -332,8 +332,9 @@ Threshold
 
 When ``RING_LEVEL`` is not 0 and the unread count is at least ``RING_LEVEL``, the threshold
 condition holds. The RING_THRESHOLD event fires on its rising edge, two cycles after the
-pointer change that caused it. The event fires again only after the condition has gone
-away, for example after the host has advanced ``RING_RPTR``.
+pointer change that caused it. A ``RING_LEVEL`` write that makes the condition true is a
+rising edge too. The event fires again only after the condition has gone away, for example
+after the host has advanced ``RING_RPTR``.
 
 Last-good table
 ---------------

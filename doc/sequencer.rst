@@ -18,9 +18,11 @@ frame runs, and keeps them frozen during a frame. A count written while a frame 
 therefore takes effect at the next frame start from idle.
 
 The first marker of a frame has sequence number ``s0``. Every later marker gets the index
-``i = (seq - s0) mod 2^16``, and the index alone decides the phase. Lost markers never move
-a boundary, they only mark the frame degraded. The ingress sees the new phase in the cycle
-after the marker, which is when it checks the events that arrived with that marker.
+``i = (seq - s0) mod 2^16``, and the index alone decides the phase. An index that passes
+2^16 within a frame (possible only with ``SEQ_LIMIT`` above 65,536 - ``T``) leaves the phase
+unchanged. The phase never moves back. Lost markers never move a boundary, they only mark
+the frame degraded. The ingress sees the new phase in the cycle after the marker, which is
+when it checks the events that arrived with that marker.
 
 .. list-table::
    :header-rows: 1
@@ -159,10 +161,11 @@ interconnect they wait and none is lost.
 Lost markers
 ------------
 
-``shot_i.lost`` marks the running frame degraded. At the marker that ends a frame, the lost
-shots are split by index: those before index ``T`` degrade the old frame and those from
-index ``T`` on degrade the new one. ``degraded_frames`` counts each degraded frame at its
-end.
+``shot_i.lost`` marks the running frame degraded. A marker that starts a frame from idle does
+not mark the frame degraded, and its lost shots count in ``SHOTS_LOST``. At the marker that
+ends a frame, the lost shots are split by index: those before index ``T`` degrade the old
+frame and those from index ``T`` on degrade the new one. ``degraded_frames`` counts each
+degraded frame at its end.
 
 A marker can skip more than one boundary. Skipping the gap starts the peak search late and
 cuts it at once. A frame that ends straight out of its gap has no fine data, so its search
@@ -203,9 +206,10 @@ and ``evt_frame_abort_o`` or ``evt_marker_timeout_o`` pulses.
    * - coarse
      - Half 0 is drained and cleared.
    * - gap or fine
-     - A search still waiting for the scan is dropped and half 0 is drained and cleared.
-       A running search gets its deadline. If its scan is still reading half 0, the scan
-       is stopped and half 0 is cleared once the scan has wound down. No miss is counted.
+     - A search still waiting for the scan is dropped. Half 0 is drained and cleared, unless
+       the search's scan has already read all of it, which leaves it zero. A running search
+       gets its deadline. If its scan is still reading half 0, the scan is stopped and half
+       0 is cleared once the scan has wound down. No miss is counted.
    * - fine
      - In addition, half 1 is drained and cleared.
 
@@ -298,7 +302,7 @@ Status
    * - ``frames``
      - Frames started since reset (32 bits, wraps), aborted frames included
    * - ``degraded_frames``
-     - Frames that ended degraded (32 bits, wraps)
+     - Frames that ended degraded, aborted frames not included (32 bits, wraps)
    * - ``turnaround``
      - Cycles from the last completed gap-start marker until its peak search went idle,
        including searches cut by their deadline

@@ -116,7 +116,7 @@ every output, so the same file also constrains a unit laid out on its own (see
      - Reason
    * - Inputs: TDC lanes, shot markers, AXI4 responses, APB4
      - max 667 ps, min 111 ps
-     - The sender may use 70% of the period, and its output does not change until 5% of
+     - The sender may use 30% of the period, and its output does not change until 5% of
        the period after the edge.
    * - Outputs: AXI4 write master, APB4 read data and response, ``irq_o``
      - max 667 ps, min −111 ps
