@@ -285,11 +285,15 @@ uncorrectable) error over a corrected error.
   the scan flags the word and the rest of the pixel, and leaves the word's clip count out of
   the pixel's clip report (see below).
 
-``ecc_valid_o`` and ``ecc_o`` carry at most one event per cycle, from the lowest bank when
-several banks report at once, registered one cycle after the correct stage. Events from the
-other banks are not logged, but ``stat_o.corrected`` and ``stat_o.uncorrectable`` count
-every event (32 bits, wrapping). Maintenance reads report their flags in the response only
-and raise no event.
+The events leave the unit registered, one cycle after the correct stage. When several banks
+report in the same cycle, ``ecc_valid_o`` and ``ecc_o`` carry one of them for the error log,
+the lowest bank with an uncorrectable or address error or, if there is none, the lowest bank
+with a corrected one. That is the event the log would keep had the banks reported one after
+the other. ``ecc_corrected_o`` and ``ecc_uncorrectable_o`` are asserted with it whenever any
+bank reported a corrected or an uncorrectable event, and they raise the interrupt sources
+ECC_CORRECTED and ECC_UNCORRECTABLE. ``stat_o.corrected`` and ``stat_o.uncorrectable`` count
+every event of every bank (32 bits, wrapping). Maintenance reads report their flags in the
+response only and raise no event.
 
 The error bits (two halves by the build's pixel count) are cleared by reset, by the clear
 engine for the halves it clears, and by the scan when it has handed out or dropped a pixel's

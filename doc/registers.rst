@@ -285,8 +285,10 @@ Error log
 The error log keeps the first ECC event of the accumulator since the log was last cleared:
 its kind, bank, row, slice, syndrome, half, pixel and the frame number at that time. An
 uncorrectable event (double or address) replaces a logged corrected event, and nothing
-replaces a logged uncorrectable event. Any write to ``ERRLOG_KIND`` clears the whole log.
-An event in the same cycle as the clear is logged.
+replaces a logged uncorrectable event. Events of several banks in one cycle are logged as if
+they had come one after the other, lowest bank first, so an uncorrectable event among them
+is the one kept. Any write to ``ERRLOG_KIND`` clears the whole log. An event in the same
+cycle as the clear is logged.
 
 The log is read through a snapshot, so that the six registers always describe one event. A
 read of ``ERRLOG_KIND`` returns the live kind, slice and half and copies the rest of the log

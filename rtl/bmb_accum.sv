@@ -51,6 +51,8 @@ module bmb_accum
     // ECC events and counters
     output logic        ecc_valid_o,
     output ecc_evt_t    ecc_o,
+    output logic        ecc_corrected_o,
+    output logic        ecc_uncorrectable_o,
     output accum_stat_t stat_o
 );
 
@@ -409,28 +411,40 @@ module bmb_accum
 
   assign inject_done_o = inject_done_q;
 
-  // ECC log (lowest bank first) and counters of every event
-  logic                             event_any;
-  ecc_evt_t                         event_first;
+  // ECC log and counters
+  logic        [         Banks-1:0] bank_corrected;
+  logic        [         Banks-1:0] bank_uncorrectable;
+  ecc_evt_t                         event_worst;
   logic        [EventCountBits-1:0] corrected_count;
   logic        [EventCountBits-1:0] uncorrectable_count;
   logic                             ecc_valid_q;
   ecc_evt_t                         ecc_q;
+  logic                             ecc_corrected_q;
+  logic                             ecc_uncorrectable_q;
   accum_stat_t                      stat_q;
 
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_event_kind
+    assign bank_corrected[bank] = bank_ecc_valid[bank] && (bank_ecc[bank].kind == EccCorrected);
+    assign bank_uncorrectable[bank] = bank_ecc_valid[bank] && (bank_ecc[bank].kind != EccCorrected);
+  end
+
+  // Several banks can report in one cycle. We forward the event the log would keep had they
+  // come one after the other, lowest bank first: the lowest uncorrectable one, else the lowest
+  // corrected one. The two kind flags still show every kind of the cycle.
   always_comb begin
-    event_any = |bank_ecc_valid;
-    event_first = bank_ecc[0];
+    event_worst = bank_ecc[0];
     corrected_count = '0;
     uncorrectable_count = '0;
     for (int bank = Banks - 1; bank >= 0; bank--) begin
-      if (bank_ecc_valid[bank]) begin
-        event_first = bank_ecc[bank];
-        if (bank_ecc[bank].kind == EccCorrected) begin
-          corrected_count = corrected_count + 1'b1;
-        end else begin
-          uncorrectable_count = uncorrectable_count + 1'b1;
-        end
+      if (bank_corrected[bank]) begin
+        event_worst = bank_ecc[bank];
+        corrected_count = corrected_count + 1'b1;
+      end
+    end
+    for (int bank = Banks - 1; bank >= 0; bank--) begin
+      if (bank_uncorrectable[bank]) begin
+        event_worst = bank_ecc[bank];
+        uncorrectable_count = uncorrectable_count + 1'b1;
       end
     end
   end
@@ -439,12 +453,16 @@ module bmb_accum
     if (!rst_ni) begin
       ecc_valid_q <= 1'b0;
       ecc_q <= '0;
+      ecc_corrected_q <= 1'b0;
+      ecc_uncorrectable_q <= 1'b0;
       stat_q <= '0;
     end else begin
-      ecc_valid_q <= event_any;
-      if (event_any) begin
-        ecc_q <= event_first;
+      ecc_valid_q <= |bank_ecc_valid;
+      if (|bank_ecc_valid) begin
+        ecc_q <= event_worst;
       end
+      ecc_corrected_q <= |bank_corrected;
+      ecc_uncorrectable_q <= |bank_uncorrectable;
       stat_q.corrected <= stat_q.corrected + 32'(corrected_count);
       stat_q.uncorrectable <= stat_q.uncorrectable + 32'(uncorrectable_count);
     end
@@ -452,6 +470,8 @@ module bmb_accum
 
   assign ecc_valid_o = ecc_valid_q;
   assign ecc_o = ecc_q;
+  assign ecc_corrected_o = ecc_corrected_q;
+  assign ecc_uncorrectable_o = ecc_uncorrectable_q;
   assign stat_o = stat_q;
 
   // An uncorrectable word met while accumulating flags its pixel
@@ -525,9 +545,15 @@ module bmb_accum
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    maint_age_q != '0 && !maint_rsp_valid_o |-> maint_age_q < 6'(MaintBound));
 
+  // The event port shows one kind flag at least, and the logged event is of the worst kind
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ecc_valid_o == (ecc_corrected_o || ecc_uncorrectable_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ecc_valid_o |-> ((ecc_o.kind != EccCorrected) == ecc_uncorrectable_o));
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(inject_hit));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {busy_o, maint_ready_o, ecc_valid_o, inject_done_o}
+      {busy_o, maint_ready_o, ecc_valid_o, ecc_corrected_o, ecc_uncorrectable_o, inject_done_o}
   ));
 `endif
 

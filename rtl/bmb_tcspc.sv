@@ -172,6 +172,8 @@ module bmb_tcspc
   logic       inject_done;
   logic       ecc_valid;
   ecc_evt_t   ecc;
+  logic       ecc_corrected;
+  logic       ecc_uncorrectable;
 
   // Unit event pulses toward the interrupt queue
   logic evt_lane_parity;
@@ -200,8 +202,8 @@ module bmb_tcspc
     irq_event[SrcMarkerParity] = evt_marker_parity;
     irq_event[SrcSeqGap] = evt_seq_gap;
     irq_event[SrcFrameAbort] = evt_frame_abort;
-    irq_event[SrcEccUncorrectable] = ecc_valid && (ecc.kind inside {EccDouble, EccAddress});
-    irq_event[SrcEccCorrected] = (ecc_valid && (ecc.kind == EccCorrected)) || evt_table_corrected;
+    irq_event[SrcEccUncorrectable] = ecc_uncorrectable;
+    irq_event[SrcEccCorrected] = ecc_corrected || evt_table_corrected;
     irq_event[SrcTableError] = evt_table_error;
     irq_event[SrcWatchdog] = evt_watchdog;
     irq_event[SrcDeadline] = evt_deadline;
@@ -288,6 +290,8 @@ module bmb_tcspc
     .inject_done_o  (inject_done),
     .ecc_valid_o    (ecc_valid),
     .ecc_o          (ecc),
+    .ecc_corrected_o(ecc_corrected),
+    .ecc_uncorrectable_o(ecc_uncorrectable),
     .stat_o         (accum_stat)
   );
 

@@ -1442,6 +1442,7 @@
       "ring_rearm_disable": test_ring_rearm_disable();
       "sweep_queued": test_sweep_queued();
       "maint_throughput": test_maint_throughput();
+      "ecc_pair": test_ecc_pair();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

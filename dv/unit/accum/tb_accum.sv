@@ -59,6 +59,8 @@ module tb_accum
   logic                    inject_done;
   logic                    ecc_valid;
   ecc_evt_t                ecc;
+  logic                    ecc_corrected;
+  logic                    ecc_uncorrectable;
   accum_stat_t             stat;
 
   bmb_accum #(
@@ -89,6 +91,8 @@ module tb_accum
       .inject_done_o    (inject_done),
       .ecc_valid_o      (ecc_valid),
       .ecc_o            (ecc),
+      .ecc_corrected_o  (ecc_corrected),
+      .ecc_uncorrectable_o(ecc_uncorrectable),
       .stat_o           (stat)
   );
 
@@ -482,8 +486,9 @@ module tb_accum
     end
   endfunction
 
-  // ECC events seen on the log port
+  // ECC events seen on the log port, with the kind flags of their cycle
   ecc_evt_t ecc_log[$];
+  logic [1:0] ecc_flag_log[$];
 
   // An event of this kind, address and slice, with the half and pixel of its row
   function automatic bit logged(ecc_kind_e kind, int bank, int row, int slice);
@@ -545,7 +550,12 @@ module tb_accum
       if (scan_valid && scan_ready) check_scan_word(scan);
       if (scan_cmd.stop && scan_checking) scan_stopped = 1;
       if (clip_valid) check_clip(clip);
-      if (ecc_valid) ecc_log.push_back(ecc);
+      if (ecc_valid) begin
+        ecc_log.push_back(ecc);
+        ecc_flag_log.push_back({ecc_corrected, ecc_uncorrectable});
+      end else if (ecc_corrected || ecc_uncorrectable) begin
+        fail("ECC kind flag without an event on the log port");
+      end
       if (maint_valid && maint_ready) begin
         maint_takes++;
         maint_take_cycle = cycle;
@@ -2157,9 +2167,54 @@ module tb_accum
       test_maint_clear();
       test_maint_scan();
       test_stop_clip();
+      test_event_pair();
     end
     finish_run();
   end
+
+  // Two words of one scan group, a single-bit fault in one bank and a double-bit fault in
+  // another, read by the scan in the same cycle. Both kind flags go up with one event, and the
+  // event is the double-bit one whichever bank is lower.
+  task automatic test_event_pair();
+    int first_error = errors;
+    int scan_cycles;
+    int pixel = 6;
+    int bank_pairs[2][2] = '{'{1, 6}, '{6, 1}};
+    accum_stat_t start;
+    foreach (bank_pairs[pair]) begin
+      int single_bank = bank_pairs[pair][0];
+      int double_bank = bank_pairs[pair][1];
+      int single_word = -1;
+      int double_word = -1;
+      for (int word = 0; word < 8; word++) begin
+        if (tb_bank(pixel, word) == single_bank) single_word = word;
+        if (tb_bank(pixel, word) == double_bank) double_word = word;
+      end
+      fault(FaultFlip, single_bank, 0, tb_row(0, pixel, single_word), 4, 0);
+      fault(FaultFlip, double_bank, 0, tb_row(0, pixel, double_word), 1, 0);
+      fault(FaultFlip, double_bank, 0, tb_row(0, pixel, double_word), 7, 0);
+      sb.scan_bad[accum_sb::key(0, pixel, double_word)] = 1;
+      start = stat;
+      ecc_log.delete();
+      ecc_flag_log.delete();
+      run_scan(0, 0, -1, scan_cycles);
+      wait_cycles(4);
+      if (stat.corrected - start.corrected != 1 || stat.uncorrectable - start.uncorrectable != 1) begin
+        fail($sformatf("banks %0d and %0d: %0d corrected and %0d uncorrectable counted, expected 1 and 1",
+                       single_bank, double_bank, stat.corrected - start.corrected,
+                       stat.uncorrectable - start.uncorrectable));
+      end
+      if (ecc_log.size() != 1 || ecc_flag_log[0] != 2'b11) begin
+        fail($sformatf("banks %0d and %0d: %0d events on the port, the first with flags %b, expected one with both",
+                       single_bank, double_bank, ecc_log.size(),
+                       ecc_flag_log.size() > 0 ? ecc_flag_log[0] : 2'b00));
+      end else if (!logged(EccDouble, double_bank, tb_row(0, pixel, double_word), 0)) begin
+        fail($sformatf("banks %0d and %0d: the port carries kind %0d of bank %0d, expected the double-bit event of bank %0d",
+                       single_bank, double_bank, ecc_log[0].kind, ecc_log[0].bank, double_bank));
+      end
+    end
+    report("ECC event pair", first_error, "one scan step, both kinds flagged, double-bit event logged");
+  endtask
 
   task automatic finish_run();
     if (unplanned_drops != reported_drops) begin
