@@ -522,6 +522,10 @@ build (last row of the table).
    * - scan start phases
      - A scan of half 1 started in each of the 16 phases of the slot counter under the
        one-bank stream into half 0, no scan access waiting 16 cycles
+   * - ECC event pair
+     - A single-bit and a double-bit fault in two words of one scan group, read by the scan
+       in the same cycle, in both bank orders: one event on the port with both kind flags,
+       the double-bit event forwarded, each counter up by one
    * - whole phases
      - 450,000 cycles of two events into half 0 while half 1 is scanned: random traffic with
        one scan, random traffic with scans back to back, the retroreflector with scans back

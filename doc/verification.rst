@@ -729,6 +729,17 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        scan, early, in the middle and late in the peak search, in three frames
      - the pixel's context cause ECC with no window, its record cause ECC, the log with the
        fault's bank, row, column, half, pixel and frame, one vector, every other record exact
+   * - ``test-top-ecc_pair``
+     - Default and small builds (pixel 69 in banks 0 and 7, pixel 26 in banks 2 and 3). While
+       the block is idle, the two words of one scan group are written through ``MAINT_CTRL``
+       with ``INJECT_CTRL.ARM`` set, one with a single-bit and one with a double-bit fault in
+       slice 0. One frame follows, whose search reads both words in the same cycle. This is
+       run twice, with the double-bit fault in the higher bank and then in the lower one,
+       and the pixel gets no photons.
+     - :doc:`interface` (Interrupts) and :doc:`registers` (Error log): ``ECC_CORRECTED`` and
+       ``ECC_UNCORRECTABLE`` up by one each, both status bits with one vector each, the log
+       holding the double-bit event with its bank, row, pixel and frame, the pixel's context
+       and record cause ECC, every record exact
    * - ``test-top-resets``
      - Reset alone while markers and both lanes keep running: in the coarse phase, in the gap
        with the search running, in the fine phase, in the coarse phase with the previous
