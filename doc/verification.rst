@@ -1613,8 +1613,58 @@ its stimulus, the expected and the seen result and the section that decides it. 
 still runs and prints its figures and its failure, but does not fail the run. A listed test
 that passes prints a note that it should be taken off the list.
 
-No test is listed at present. Three tests were written from the design review of this
-release before the fixes they check and failed on the design of that time:
+Seven runs are listed at present. Each fails on the design of this release as the table
+shows, and passes once the design meets the section named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 24 24
+
+   * - Target
+     - Stimulus
+     - Expected
+     - Seen
+   * - ``test-top-ecc_pair``, ``test-top-small-ecc_pair``
+     - Idle, disabled block. Two zero words of one scan group (pixel 69, banks 0 and 7;
+       pixel 26, banks 2 and 3 in the small build) stored through ``MAINT_CTRL`` with
+       ``INJECT_CTRL.ARM``, one with a single-bit and one with a double-bit flip in slice 0,
+       then one frame. Then again with the flips swapped.
+     - Both ECC sources set in ``EVENT_STATUS`` with one vector each, and the error log
+       holding the double-bit event with its bank and syndrome (:doc:`interface`,
+       Interrupts; :doc:`registers`, Error log)
+     - ``EVENT_STATUS`` 0x2000 and the corrected event logged (bank 0, or 2 in the small
+       build), then 0x0200 with no ECC_CORRECTED vector. Both counters count one each.
+   * - ``test-top-loss_cut``, ``test-top-small-loss_cut``
+     - A target on every pixel, frames of 6, 9 and 4 shots (3, 9 and 4 shots of 500 cycles in
+       the small build). In frame 0's fine phase both lanes carry the last pixel in one fine
+       bin of its window 0 in every cycle (9,000 events, 4,000 in the small build). Frame 1's
+       gap start stops the readout of half 1 at pixel 105 (28 in the small build).
+     - ``LOSS`` of the last pixel equals its events of the discarded half, and accepted
+       events equal delivered counts plus ``LOSS`` for every pixel (:doc:`interface`,
+       Events)
+     - ``LOSS[127]`` 0 against 9,000 (``LOSS[31]`` 0 against 4,000)
+   * - ``test-top-marker_reset_edge``
+     - A good marker sampled at the rising edge that ends the internal reset, then one frame
+     - The marker ignored (``SHOTS_LOST`` 0 after a first marker two sequence numbers later),
+       no assertion (:doc:`interface`, Reset)
+     - The ingress assertion on markers fails two cycles after that edge
+   * - ``test-top-small-maint_row_high``
+     - A word written to bank 5 row 0x64, then a maintenance read with ``MAINT_ADDR`` ROW
+       0x164
+     - Row 0x64's word, DONE and a zero syndrome, no assertion (:doc:`accumulator`,
+       Maintenance port)
+     - The accumulator's assertion on the maintenance row fails. With assertions off the
+       read returns row 0x64's word.
+   * - ``test-top-peak_watchdog_one``
+     - ``WATCHDOG`` = 1 from the gap start to the fine start of three frames of 16, 16 and 4
+       shots
+     - Every pixel one context per frame, given up or as the model says, one record each,
+       no assertion (:doc:`interface`, Aborted frames and watchdogs)
+     - The peak search's assertion on pending discards fails in the first gap. With
+       assertions off, contexts and records match the model.
+
+Three tests were written from the design review of this release before the fixes they
+check and failed on the design of that time:
 ``test-top-axi_wfirst`` (the ring writer offered W only after the AW handshake, so a slave
 that waits for WVALID before AWREADY deadlocked it), ``test-top-maint_write_busy`` (a
 maintenance write was taken while frames ran and changed a live histogram word) and

@@ -298,6 +298,11 @@ module bmb_tb_top;
   `include "bmb_top_maint_bound.svh"
   `include "bmb_top_record_stall.svh"
   `include "bmb_top_review_cases.svh"
+  `include "bmb_top_ecc_pair_check.svh"
+  `include "bmb_top_loss_cut.svh"
+  `include "bmb_top_marker_reset_edge.svh"
+  `include "bmb_top_maint_row_high.svh"
+  `include "bmb_top_peak_watchdog_one.svh"
 `endif
 
   // One process per entry of run_test, written by the build (dv/tb/bmb_tb_test_processes.py)

@@ -200,8 +200,17 @@ decision (see the fine estimator's Testbench files section). The range must stil
   would need a private one-read-one-write copy per lane, four times the SRAM.
 - A histogram readout cut short by a deadline or an abort sends no clip reports, so `LOSS`
   leaves out the clips of the words the stopped scan dropped (Interface document, Events;
-  design review R30). The pixel's record of that frame has cause deadline or sequence. No
-  test checks the clips of a stopped readout.
+  design review R30). The pixel's record of that frame has cause deadline or sequence.
+  `make test-top-loss_cut` and `make test-top-small-loss_cut` check `LOSS` after such a cut
+  against the events of the discarded half and fail (listed in `TB_TOP_KNOWN_FAIL`).
+- A corrected and an uncorrectable ECC event of the histogram in the same cycle raise only
+  one of the two sources, and the error log may keep the corrected one
+  (`make test-top-ecc_pair`, `make test-top-small-ecc_pair`). Three assertions stop legal
+  runs whose port behaviour is right: a marker at the edge that ends reset
+  (`make test-top-marker_reset_edge`), a maintenance row above the small build's row bits
+  (`make test-top-small-maint_row_high`) and `WATCHDOG` = 1 through a peak search
+  (`make test-top-peak_watchdog_one`). These runs are listed in `TB_TOP_KNOWN_FAIL`
+  (Verification document, Known failures).
 - `LOSS` is a saturating 24-bit count per pixel that only reset clears. The one-bin stream
   of the throughput target clips about 3.6 million increments a frame, so such a pixel
   saturates in its fifth frame (design review R32). The host must read it often enough.
