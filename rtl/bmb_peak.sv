@@ -139,43 +139,39 @@ module bmb_peak
   end
 
   // Watchdog
-  localparam int unsigned DiscardBits = 2;
+  logic wd_hit;
+  logic wd_q;
+  logic emit_finish;
+  logic give_up;
+  logic skip_now;
+  logic discard_q;
+  logic discard;
 
-  logic                   wd_hit;
-  logic                   wd_q;
-  logic                   emit_finish;
-  logic                   give_up;
-  logic                   skip_q;
-  logic                   skip_now;
-  logic [DiscardBits-1:0] discard_q;
-  logic                   discard;
-
+  // A pixel given up before its last word was taken has its entry already, so every word of
+  // it is dropped, also when the watchdog has run ahead of the scan. Only a pixel whose last
+  // word was taken leaves a finish to drop, and at most one finish is on its way at a time.
   assign wd_hit = watchdog_i && active_q && !flush_now;
-  assign discard = finish_done && (discard_q != '0);
+  assign discard = finish_done && discard_q;
   assign emit_finish = finish_done && !discard;
   assign give_up = active_q && !flush_now && !emit_finish && (wd_hit || wd_q);
-  assign skip_now = skip_q || (give_up && (in_pixel_q == out_pixel_q));
+  assign skip_now = (in_pixel_q < out_pixel_q) || (give_up && (in_pixel_q == out_pixel_q));
   assign feed = take && !skip_now;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wd_q      <= 1'b0;
-      skip_q    <= 1'b0;
-      discard_q <= '0;
+      discard_q <= 1'b0;
     end else if (start || kill) begin
       wd_q      <= 1'b0;
-      skip_q    <= 1'b0;
-      discard_q <= '0;
+      discard_q <= 1'b0;
     end else begin
       wd_q <= (wd_q || wd_hit) && !give_up && active_q;
-      skip_q <= skip_now && !(take && take_last);
-      discard_q <= discard_q - DiscardBits'(discard)
-                 + DiscardBits'(give_up && (in_pixel_q != out_pixel_q));
+      discard_q <= (discard_q && !finish_done) || (give_up && (in_pixel_q > out_pixel_q));
     end
   end
 
   // A finish of a given-up last pixel can still be on its way when the last entry has gone out
-  assign busy_o = active_q || ctx_valid_q || (discard_q != '0);
+  assign busy_o = active_q || ctx_valid_q || discard_q;
 
   // Per-frame sums of the taps
   logic [         TapSumBits-1:0] tap_sum_d;
@@ -601,9 +597,13 @@ module bmb_peak
     end
   end
 
-  // A given-up pixel never reaches the filter, and at most two finishes are dropped at once
-  assert property (@(posedge clk_i) disable iff (!rst_ni) skip_q |-> !valid0_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) discard_q != '1);
+  // Give-ups: no word of a pixel with an entry reaches the filter, one finish in flight at most
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   take && (in_pixel_q < out_pixel_q) |=> !valid0_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active_q |-> in_pixel_q <= out_pixel_q + 1'b1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   give_up && (in_pixel_q > out_pixel_q) |-> !discard_q);
 
   // Entry contents
   assert property (@(posedge clk_i) disable iff (!rst_ni)

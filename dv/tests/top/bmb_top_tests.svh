@@ -183,7 +183,7 @@
     forever begin
       @(negedge clk);
       if (u_dut.u_peak.give_up) begin
-        if (u_dut.u_peak.in_pixel_q == u_dut.u_peak.out_pixel_q) peak_skips++;
+        if (u_dut.u_peak.in_pixel_q <= u_dut.u_peak.out_pixel_q) peak_skips++;
         else peak_discards++;
       end
     end
