@@ -194,6 +194,14 @@ beyond the sequence limit), or by ``MARKER_TIMEOUT`` cycles without a marker whi
 runs (0 disables the timeout). The phase goes idle at once, so events are rejected,
 and ``evt_frame_abort_o`` or ``evt_marker_timeout_o`` pulses.
 
+The silence count runs while a frame runs and the timeout is on, and every marker sets it
+back to 0. The frame is aborted when the count reaches or passes ``MARKER_TIMEOUT``, also
+after a write that lowers the limit below the count. For example, a limit of 9,000 lowered
+to 1,900 when the last marker is 2,631 cycles old aborts the frame in the cycle after the
+write takes effect. While the limit is 0 the count is held at 0, so a timeout turned on from
+0 counts from the write. Events presented from ``MARKER_TIMEOUT`` + 1 cycles after the last
+good marker are rejected.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 80

@@ -126,14 +126,15 @@ module bmb_seq_frame
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       silence_q <= '0;
-    end else if (shot_valid_i || !in_frame_q) begin
+    end else if (shot_valid_i || !in_frame_q || (marker_timeout_i == '0)) begin
       silence_q <= '0;
-    end else if (silence_q != marker_timeout_i) begin
+    end else if (silence_q < marker_timeout_i) begin
       silence_q <= silence_q + 1'b1;
     end
   end
 
-  assign timeout_hit = (marker_timeout_i != '0) && (silence_q == marker_timeout_i);
+  // A limit lowered below the count aborts at once
+  assign timeout_hit = (marker_timeout_i != '0) && (silence_q >= marker_timeout_i);
 
   // Frame start condition
   logic start_allowed;
