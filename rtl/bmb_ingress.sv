@@ -280,13 +280,22 @@ module bmb_ingress
   localparam int unsigned ShotStage = 2;
 
   // A good marker at the ports is presented exactly ShotStage cycles later. Events meet
-  // phase_i one stage after that, in the check stage of bmb_ingress_lane.
+  // phase_i one stage after that, in the check stage of bmb_ingress_lane. A marker at the
+  // edge that releases the reset is ignored, so the checks start ShotStage cycles after it.
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni, 1
+  ) && $past(
+      rst_ni, ShotStage
+  ) && $past(
       mk_valid_i && !(^{mk_seq_i, mk_parity_i}), ShotStage
   ) |-> shot_valid_o && (shot_o.seq == $past(
       mk_seq_i, ShotStage
   )));
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni, 1
+  ) && $past(
+      rst_ni, ShotStage
+  ) && $past(
       mk_valid_i && (^{mk_seq_i, mk_parity_i}), ShotStage
   ) |-> !shot_valid_o && evt_marker_parity_o);
 
