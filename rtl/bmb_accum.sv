@@ -502,7 +502,9 @@ module bmb_accum
 
   // Maintenance
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   maint_valid_i && maint_ready_o |-> 32'(maint_req_i.row) < (1 << RowBits));
+                   maint_valid_i && maint_ready_o |-> !$isunknown(
+      maint_req_i.row[RowBits-1:0]
+  ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(maint_grant));
   assert property (@(posedge clk_i) disable iff (!rst_ni) maint_returned |->
                    maint_state_q == MaintRead);
