@@ -299,6 +299,12 @@ estimation says watchdog. The search then goes on with the next pixel:
 * when its last word has already been taken, the pixel's finishing steps still run, and
   their result is dropped instead of written.
 
+The watchdog can run ahead of the scan. With ``WATCHDOG`` = 1 and no scan word coming, one
+pixel is given up every two cycles, so a scan that starts late can find any number of
+pixels, up to the whole frame, with their entries written. All their words are dropped as
+in the first case. A finish takes 20 cycles from the pixel's last word and a pixel has at
+least 20 words, so at most one result is waiting to be dropped at a time.
+
 Every pixel still gets exactly one entry. A pulse that meets a finished entry in the same
 cycle gives up the next pixel one cycle later. A pulse between pixels (the previous entry
 written, no word of the next taken yet) gives up the next pixel. A pulse while idle, after a
