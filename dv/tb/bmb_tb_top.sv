@@ -298,6 +298,7 @@ module bmb_tb_top;
   `include "bmb_top_maint_bound.svh"
   `include "bmb_top_record_stall.svh"
   `include "bmb_top_review_cases.svh"
+  `include "bmb_top_small_repairs.svh"
 `endif
 
   // One process per entry of run_test, written by the build (dv/tb/bmb_tb_test_processes.py)

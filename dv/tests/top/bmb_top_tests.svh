@@ -1442,6 +1442,10 @@
       "ring_rearm_disable": test_ring_rearm_disable();
       "sweep_queued": test_sweep_queued();
       "maint_throughput": test_maint_throughput();
+      "peak_give_up_ahead": test_peak_give_up_ahead();
+      "marker_timeout_lower": test_marker_timeout_lower();
+      "reset_edge_markers": test_reset_edge_markers();
+      "maint_row_high": test_maint_row_high();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

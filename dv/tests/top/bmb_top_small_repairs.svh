@@ -1,0 +1,175 @@
+  // Give-ups of the peak search ahead of the scan (Peak search, Watchdog). WATCHDOG = 1 from
+  // the gap start gives up the first pixels before the scan reaches them. In a second frame
+  // the scan is held 40 cycles at its start, so about 20 pixels go ahead of it, and in a third
+  // 400 cycles, so every pixel does. Each pixel must get one entry, and every entry that was
+  // not given up must match the model.
+  int unsigned ahead_most;
+  int unsigned ahead_give_ups;
+
+  task automatic watch_give_ups_ahead();
+    forever begin
+      @(negedge clk);
+      if (u_dut.u_peak.give_up && u_dut.u_peak.out_pixel_q >= u_dut.u_peak.in_pixel_q) begin
+        int unsigned lead = int'(u_dut.u_peak.out_pixel_q - u_dut.u_peak.in_pixel_q) + 1;
+        ahead_give_ups++;
+        if (lead > ahead_most) ahead_most = lead;
+      end
+    end
+  endtask
+
+  task automatic test_peak_give_up_ahead();
+    int unsigned holds[3] = '{0, 40, 400};
+    int unsigned entries_before;
+    reset_block();
+    wait_cleared();
+    setup_block(64, 16, 24);
+    scene_targets(1.0, 0.6);
+    fork
+      watch_give_ups_ahead();
+    join_none
+    start_frames();
+    run_frames(1);
+    foreach (holds[frame]) begin
+      while (sb.frames.phase != PhaseCoarse) cycles(16);
+      while (sb.frames.phase != PhaseGap) @(negedge clk);
+      if (holds[frame] != 0) begin
+        force u_dut.scan_valid = 1'b0;
+        force u_dut.scan_ready = 1'b0;
+      end
+      ahead_most = 0;
+      ahead_give_ups = 0;
+      entries_before = int'(sb.watchdog_ctx);
+      reg_write("WATCHDOG", 1);
+      if (holds[frame] != 0) begin
+        cycles(holds[frame]);
+        release u_dut.scan_valid;
+        release u_dut.scan_ready;
+      end
+      while (sb.frames.phase != PhaseFine) cycles(16);
+      reg_write("WATCHDOG", 1000000);
+      $display("FIGURE peak_give_up_ahead scan held %0d cycles: %0d pixels given up, %0d of them with no word taken, at most %0d ahead of the scan",
+               holds[frame], int'(sb.watchdog_ctx) - entries_before, ahead_give_ups, ahead_most);
+      if (ahead_give_ups == 0) fail("no pixel given up ahead of the scan");
+      if (holds[frame] == 40 && ahead_most <= 4)
+        fail($sformatf("a hold of 40 cycles put only %0d pixels ahead of the scan", ahead_most));
+      if (holds[frame] == 400 && int'(sb.watchdog_ctx) - entries_before != Cfg.Pixels)
+        fail($sformatf("a hold of 400 cycles gave up %0d pixels, expected all %0d",
+                       int'(sb.watchdog_ctx) - entries_before, Cfg.Pixels));
+    end
+    run_frames(1);
+    stop_frames();
+    drain_block();
+    final_checks(1'b0);
+    check_record_count();
+    $display("FIGURE peak_give_up_ahead contexts checked %0d, given up %0d, records checked %0d of %0d",
+             sb.ctx_checked, sb.watchdog_ctx, sb.res_checked, sb.res_count);
+    if (sb.ctx_checked == 0) fail("no context was checked against the model");
+  endtask
+
+  // A marker timeout lowered below the silence of a pause (Sequencer, Abort). Markers every
+  // 1,125 cycles stop, and 2,631 cycles after the last one MARKER_TIMEOUT goes from 9,000 to
+  // 1,900. The frame has been silent longer than the new limit, so it must be aborted within
+  // a few cycles of the write.
+  task automatic test_marker_timeout_lower();
+    localparam int unsigned StopShot = 5;
+    localparam int unsigned Pause = 2631;
+    localparam int unsigned Bound = 32;
+    longint unsigned last_marker;
+    longint unsigned written_at;
+    longint unsigned irq_at = 0;
+    bit [31:0] status;
+    bit [31:0] events;
+    reset_block();
+    wait_cleared();
+    setup_block(64, 16, 24);
+    reg_write("MARKER_TIMEOUT", 9000);
+    spad.stream = StreamUniform;
+    start_frames();
+    while (!(sb.frames.running && sb.frames.phase == PhaseCoarse && sb.frames.index == StopShot))
+      @(negedge clk);
+    last_marker = cycle;
+    drive_markers = 1'b0;
+    spad.stream = StreamOff;
+    while (cycle < last_marker + Pause) @(negedge clk);
+    reg_write("MARKER_TIMEOUT", 1900);
+    written_at = cycle;
+    while (!tb_if.irq && cycle < written_at + 2000) @(negedge clk);
+    if (tb_if.irq) irq_at = cycle;
+    sb.frame_aborted(PhaseCoarse);
+    sb.frames.timeout_abort();
+    reg_read("STATUS", status);
+    reg_read("EVENT_STATUS", events);
+    $display("FIGURE marker_timeout_lower written %0d cycles after the last marker, irq_o %0d cycles after the write, STATUS 0x%08h EVENT_STATUS 0x%08h",
+             written_at - last_marker, irq_at == 0 ? -1 : longint'(irq_at - written_at),
+             status, events);
+    if (irq_at == 0 || irq_at - written_at > Bound)
+      fail($sformatf("no abort within %0d cycles of the write", irq_at == 0 ? 2000 : Bound));
+    if (!events[SrcMarkerTimeout]) fail("MARKER_TIMEOUT event missing");
+    if (status[3:2] != PhaseIdle) fail($sformatf("STATUS 0x%08h after the timeout", status));
+    stop_frames();
+    wait_idle();
+  endtask
+
+  // Markers at the edge that releases the internal reset are ignored (Interface, Reset), and
+  // one in the first cycle after it is an ordinary marker. A good and a bad marker are each
+  // presented in the last cycle of reset, then a good one in the first cycle after it.
+  task automatic reset_with_marker(bit good, int unsigned after);
+    @(negedge clk);
+    tb_if.rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    sb.reset_state();
+    sb.clear_totals();
+    shadow_reset();
+    tb_if.rst_n = 1'b1;
+    // The second rising edge after rst_ni rises releases the internal reset
+    repeat (after + 1) @(negedge clk);
+    #1;
+    tb_if.mk_seq = SeqBits'(7);
+    tb_if.mk_parity = good ? ^SeqBits'(7) : !(^SeqBits'(7));
+    tb_if.mk_valid = 1'b1;
+  endtask
+
+  task automatic test_reset_edge_markers();
+    bit [31:0] count;
+    int unsigned shots;
+    for (int kind = 0; kind < 3; kind++) begin
+      shots = 0;
+      reset_with_marker(kind != 1, kind == 2 ? 1 : 0);
+      repeat (6) begin
+        @(posedge clk);
+        if (u_dut.shot_valid) shots++;
+      end
+      reg_read("MARKER_PARITY", count);
+      $display("FIGURE reset_edge_markers %s marker %s: shots %0d, MARKER_PARITY %0d",
+               kind == 1 ? "bad" : "good", kind == 2 ? "after the release" : "at the release edge",
+               shots, count);
+      if (kind < 2 && (shots != 0 || count != 0))
+        fail("a marker at the edge that releases the reset was taken");
+      if (kind == 2 && shots != 1) fail("a marker in the first cycle after reset was not taken");
+      wait_cleared();
+    end
+  endtask
+
+  // A maintenance read with row bits above the build's row width (Accumulator, Maintenance
+  // port). Only the low row bits are used, so ROW 0x164 reads row 0x64 in the small build.
+  task automatic test_maint_row_high();
+    localparam int unsigned Bank = 3;
+    localparam int unsigned Row = 'h64;
+    int unsigned rows = row_bits(Cfg);
+    // Only the build's data bits are stored
+    bit [79:0] pattern = 80'h1234_5678_9ABC_DEF0_1357 & ((80'h1 << data_bits(Cfg)) - 1);
+    bit [31:0] status;
+    bit [79:0] data;
+    reset_block();
+    wait_cleared();
+    maint_load(Bank, Row, pattern, 24'h0);
+    maint_go(MaintWrite, status, "write of row 0x64");
+    reg_write("MAINT_ADDR", (Bank << 16) | (Row + (1 << rows)));
+    maint_go(32'h0, status, "read of row 0x64 with a high bit");
+    maint_data(data);
+    $display("FIGURE maint_row_high %0d row bits, ROW 0x%0h read 0x%020h, MAINT_STATUS 0x%08h",
+             rows, Row + (1 << rows), data, status);
+    if (data != pattern || (status & (MaintFlags | MaintTimeout)) != 0)
+      fail($sformatf("read gave 0x%020h with MAINT_STATUS 0x%08h, expected 0x%020h", data, status,
+                     pattern));
+  endtask
