@@ -304,6 +304,7 @@ module bmb_tb_top;
   `include "bmb_top_marker_reset_edge.svh"
   `include "bmb_top_maint_row_high.svh"
   `include "bmb_top_peak_watchdog_one.svh"
+  `include "bmb_top_small_repairs.svh"
 `endif
 
   // One process per entry of run_test, written by the build (dv/tb/bmb_tb_test_processes.py)

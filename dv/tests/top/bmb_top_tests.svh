@@ -183,7 +183,7 @@
     forever begin
       @(negedge clk);
       if (u_dut.u_peak.give_up) begin
-        if (u_dut.u_peak.in_pixel_q == u_dut.u_peak.out_pixel_q) peak_skips++;
+        if (u_dut.u_peak.in_pixel_q <= u_dut.u_peak.out_pixel_q) peak_skips++;
         else peak_discards++;
       end
     end
@@ -1447,6 +1447,9 @@
       "marker_reset_edge": test_marker_reset_edge();
       "maint_row_high": test_maint_row_high();
       "peak_watchdog_one": test_peak_watchdog_one();
+      "peak_give_up_ahead": test_peak_give_up_ahead();
+      "marker_timeout_lower": test_marker_timeout_lower();
+      "reset_edge_markers": test_reset_edge_markers();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
