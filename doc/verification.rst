@@ -698,6 +698,33 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        before GO and those accepted by DONE and the clip count between the clips those
        give; no event dropped in either stream; per pixel, accepted events equal counts plus
        ``LOSS``
+   * - ``test-top-fine_give_up``
+     - Frames of 56, 9 and 4 shots, markers every 1,125 cycles, a target in seven pixels of
+       eight over an ambient of 12 counts per pixel and shot, and a ring that takes every
+       beat at once. Two frames with ``WATCHDOG`` 170, then after a reset two more with 177.
+       The busy banks slow the scan of the estimation, so give-ups meet a pixel whose words
+       still arrive
+     - :doc:`fine` (Watchdog) and :doc:`interface` (Aborted frames and watchdogs): at least
+       one pixel given up by the estimator, every cause-4 record in its fixed form, every
+       other record equal to the model's from its own words, 256 records in the ring per
+       run, ``WATCHDOGS`` at least the pixels given up, no assertion
+   * - ``test-top-marker_timeout_lower``
+     - Frames of 64, 16 and 24 shots without events except single ones on lane 0 around the
+       expected abort. Markers stop after coarse shot 5 three times: ``MARKER_TIMEOUT`` 9,000
+       lowered to 4,000 2,631 cycles after the last marker, 1,900 held through the pause,
+       and 9,000 lowered to 1,900 2,631 cycles after the last marker
+     - :doc:`sequencer` (Abort): with 4,000 and 1,900 an event 1 cycle before the timeout
+       accepted and events from 1 cycle after it rejected. With the lowering below the
+       pause an event in the write's access phase accepted and events from 4 cycles after it
+       rejected. ``ACCEPTED`` and ``REJ_PHASE`` as the testbench has them, ``STATUS`` idle
+       and MARKER_TIMEOUT set after each, one record with cause sequence per pixel of the
+       three frames
+   * - ``test-top-selftest_sweep``
+     - ``TS_PRESCALE`` 0 on an idle block, and one self-test per wrap sweep, its GO write's
+       first access cycle 70, 69 and so on down to 50 cycles before the cycle in which the
+       timestamp reaches a multiple of 32,768 (21 sweeps, 690,000 cycles)
+     - :doc:`registers` (Self-test): every run reads 0x0000_3F02 and leaves ``STATUS.IDLE``
+       high
    * - ``test-top-inject_single``
      - Frames of 64, 16 and 24 shots. One bit flipped through the macro model in each of the
        39 positions of each of the three columns, one flip per pixel, in the coarse half of
@@ -1613,7 +1640,34 @@ its stimulus, the expected and the seen result and the section that decides it. 
 still runs and prints its figures and its failure, but does not fail the run. A listed test
 that passes prints a note that it should be taken off the list.
 
-No test is listed at present. Three tests were written from the design review of this
+Three tests are listed at present.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 25 25
+
+   * - Target
+     - Stimulus
+     - Expected
+     - Seen
+   * - ``test-top-fine_give_up``
+     - ``WATCHDOG`` 170 in frames of 56, 9 and 4 shots with a busy next coarse phase
+     - CAUSE 4 for each given-up pixel and every other record from its own words
+       (:doc:`fine`, Watchdog)
+     - An estimator assertion stops the run about 87,000 cycles in. With assertions off,
+       frame 0 pixels 34, 45, 81 and 107 come out with CAUSE 0 and no returns where their own
+       words give returns
+   * - ``test-top-marker_timeout_lower``
+     - ``MARKER_TIMEOUT`` 9,000 lowered to 1,900 2,631 cycles after the last marker
+     - The abort at once (:doc:`sequencer`, Abort)
+     - No abort. ``STATUS`` 0x0002_0006 (coarse phase) 214 cycles after the write, and the
+       events after it accepted
+   * - ``test-top-selftest_sweep``
+     - GO 64 to 57 cycles before a wrap sweep
+     - 0x0000_3F02 (:doc:`registers`, Self-test)
+     - 0x0000_3702, TABLE_CORRUPT clear, ``SWEEP_MARKED`` +1
+
+Three earlier tests were written from the design review of this
 release before the fixes they check and failed on the design of that time:
 ``test-top-axi_wfirst`` (the ring writer offered W only after the AW handshake, so a slave
 that waits for WVALID before AWREADY deadlocked it), ``test-top-maint_write_busy`` (a
@@ -1634,9 +1688,9 @@ Not covered
 
 The 10,000-pixel accuracy run belongs to the fine estimator's testbench and is not run at
 the top level. The ECC campaign judges the error log by its first event only, because a
-frame holds one fault per pixel. The testbench does not judge the exact cycle at
-which the marker timeout ends the phase, only that events are rejected from 16 cycles after
-it on.
+frame holds one fault per pixel. The exact cycle at which the marker timeout ends the phase
+is judged by ``test-top-marker_timeout_lower``, and only there. After a write that lowers
+the timeout below the pause, the abort is judged to within 4 cycles.
 
 Three of the newer tests reach their case in a way worth knowing. The scan never pauses
 inside a pixel during the peak search, because the gap has no traffic on the banks, so

@@ -298,6 +298,9 @@ module bmb_tb_top;
   `include "bmb_top_maint_bound.svh"
   `include "bmb_top_record_stall.svh"
   `include "bmb_top_review_cases.svh"
+  `include "bmb_top_fine_give_up.svh"
+  `include "bmb_top_marker_timeout_lower.svh"
+  `include "bmb_top_selftest_sweep_check.svh"
 `endif
 
   // One process per entry of run_test, written by the build (dv/tb/bmb_tb_test_processes.py)

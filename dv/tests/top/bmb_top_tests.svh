@@ -1442,6 +1442,9 @@
       "ring_rearm_disable": test_ring_rearm_disable();
       "sweep_queued": test_sweep_queued();
       "maint_throughput": test_maint_throughput();
+      "fine_give_up": test_fine_give_up();
+      "marker_timeout_lower": test_marker_timeout_lower();
+      "selftest_sweep": test_selftest_sweep();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -193,6 +193,13 @@ decision (see the fine estimator's Testbench files section). The range must stil
 
 ## Known issues
 
+- Three top-level tests fail against this design and are listed in `TB_TOP_KNOWN_FAIL`
+  (Verification document, Known failures). `make test-top-fine_give_up`: after estimator
+  watchdog give-ups during a slow scan, later pixels are estimated from other pixels' words
+  and an estimator assertion stops the run. `make test-top-marker_timeout_lower`: a
+  `MARKER_TIMEOUT` write below the time already spent without a marker does not abort the
+  frame. `make test-top-selftest_sweep`: a self-test started 57 to 64 cycles before a wrap
+  sweep reads 0x0000_3702.
 - A stream constructed to put two distinct words per cycle into one histogram bank loses
   events, because a one-port bank cannot serve four accesses per cycle. Every loss is
   counted, so the per-pixel invariant holds (675,991 of 900,000 dropped in
