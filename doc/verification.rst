@@ -703,6 +703,33 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        before GO and those accepted by DONE and the clip count between the clips those
        give; no event dropped in either stream; per pixel, accepted events equal counts plus
        ``LOSS``
+   * - ``test-top-fine_give_up``
+     - Frames of 56, 9 and 4 shots, markers every 1,125 cycles, a target in seven pixels of
+       eight over an ambient of 12 counts per pixel and shot, and a ring that takes every
+       beat at once. Two frames with ``WATCHDOG`` 170, then after a reset two more with 177.
+       The busy banks slow the scan of the estimation, so give-ups meet a pixel whose words
+       still arrive
+     - :doc:`fine` (Watchdog) and :doc:`interface` (Aborted frames and watchdogs): at least
+       one pixel given up by the estimator, every cause-4 record in its fixed form, every
+       other record equal to the model's from its own words, 256 records in the ring per
+       run, ``WATCHDOGS`` at least the pixels given up, no assertion
+   * - ``test-top-marker_timeout_lower``
+     - Frames of 64, 16 and 24 shots without events except single ones on lane 0 around the
+       expected abort. Markers stop after coarse shot 5 three times: ``MARKER_TIMEOUT`` 9,000
+       lowered to 4,000 2,631 cycles after the last marker, 1,900 held through the pause,
+       and 9,000 lowered to 1,900 2,631 cycles after the last marker
+     - :doc:`sequencer` (Abort): with 4,000 and 1,900 an event 1 cycle before the timeout
+       accepted and events from 1 cycle after it rejected. With the lowering below the
+       pause an event in the write's access phase accepted and events from 4 cycles after it
+       rejected. ``ACCEPTED`` and ``REJ_PHASE`` as the testbench has them, ``STATUS`` idle
+       and MARKER_TIMEOUT set after each, one record with cause sequence per pixel of the
+       three frames
+   * - ``test-top-selftest_sweep``
+     - ``TS_PRESCALE`` 0 on an idle block, and one self-test per wrap sweep, its GO write's
+       first access cycle 70, 69 and so on down to 50 cycles before the cycle in which the
+       timestamp reaches a multiple of 32,768 (21 sweeps, 690,000 cycles)
+     - :doc:`registers` (Self-test): every run reads 0x0000_3F02 and leaves ``STATUS.IDLE``
+       high
    * - ``test-top-inject_single``
      - Frames of 64, 16 and 24 shots. One bit flipped through the macro model in each of the
        39 positions of each of the three columns, one flip per pixel, in the coarse half of
@@ -1633,7 +1660,7 @@ its stimulus, the expected and the seen result and the section that decides it. 
 still runs and prints its figures and its failure, but does not fail the run. A listed test
 that passes prints a note that it should be taken off the list.
 
-Seven runs are listed at present. Each fails on the design of this release as the table
+Two runs are listed at present. Each fails on the design of this release as the table
 shows, and passes once the design meets the section named.
 
 .. list-table::
@@ -1644,16 +1671,6 @@ shows, and passes once the design meets the section named.
      - Stimulus
      - Expected
      - Seen
-   * - ``test-top-ecc_pair``, ``test-top-small-ecc_pair``
-     - Idle, disabled block. Two zero words of one scan group (pixel 69, banks 0 and 7;
-       pixel 26, banks 2 and 3 in the small build) stored through ``MAINT_CTRL`` with
-       ``INJECT_CTRL.ARM``, one with a single-bit and one with a double-bit flip in slice 0,
-       then one frame. Then again with the flips swapped.
-     - Both ECC sources set in ``EVENT_STATUS`` with one vector each, and the error log
-       holding the double-bit event with its bank and syndrome (:doc:`interface`,
-       Interrupts; :doc:`registers`, Error log)
-     - ``EVENT_STATUS`` 0x2000 and the corrected event logged (bank 0, or 2 in the small
-       build), then 0x0200 with no ECC_CORRECTED vector. Both counters count one each.
    * - ``test-top-loss_cut``, ``test-top-small-loss_cut``
      - A target on every pixel, frames of 6, 9 and 4 shots (3, 9 and 4 shots of 500 cycles in
        the small build). In frame 0's fine phase both lanes carry the last pixel in one fine
@@ -1663,25 +1680,6 @@ shows, and passes once the design meets the section named.
        events equal delivered counts plus ``LOSS`` for every pixel (:doc:`interface`,
        Events)
      - ``LOSS[127]`` 0 against 9,000 (``LOSS[31]`` 0 against 4,000)
-   * - ``test-top-marker_reset_edge``
-     - A good marker sampled at the rising edge that ends the internal reset, then one frame
-     - The marker ignored (``SHOTS_LOST`` 0 after a first marker two sequence numbers later),
-       no assertion (:doc:`interface`, Reset)
-     - The ingress assertion on markers fails two cycles after that edge
-   * - ``test-top-small-maint_row_high``
-     - A word written to bank 5 row 0x64, then a maintenance read with ``MAINT_ADDR`` ROW
-       0x164
-     - Row 0x64's word, DONE and a zero syndrome, no assertion (:doc:`accumulator`,
-       Maintenance port)
-     - The accumulator's assertion on the maintenance row fails. With assertions off the
-       read returns row 0x64's word.
-   * - ``test-top-peak_watchdog_one``
-     - ``WATCHDOG`` = 1 from the gap start to the fine start of three frames of 16, 16 and 4
-       shots
-     - Every pixel one context per frame, given up or as the model says, one record each,
-       no assertion (:doc:`interface`, Aborted frames and watchdogs)
-     - The peak search's assertion on pending discards fails in the first gap. With
-       assertions off, contexts and records match the model.
 
 Three tests were written from the design review of this release before the fixes they
 check and failed on the design of that time:
@@ -1704,9 +1702,9 @@ Not covered
 
 The 10,000-pixel accuracy run belongs to the fine estimator's testbench and is not run at
 the top level. The ECC campaign judges the error log by its first event only, because a
-frame holds one fault per pixel. The testbench does not judge the exact cycle at
-which the marker timeout ends the phase, only that events are rejected from 16 cycles after
-it on.
+frame holds one fault per pixel. The exact cycle at which the marker timeout ends the phase
+is judged by ``test-top-marker_timeout_lower``, and only there. After a write that lowers
+the timeout below the pause, the abort is judged to within 4 cycles.
 
 Three of the newer tests reach their case in a way worth knowing. The scan never pauses
 inside a pixel during the peak search, because the gap has no traffic on the banks, so

@@ -294,7 +294,6 @@ module bmb_tb_top;
   `include "bmb_top_markers.svh"
   `include "bmb_top_host_inject.svh"
   `include "bmb_top_selftest_bound.svh"
-  `include "bmb_top_selftest_sweep.svh"
   `include "bmb_top_fine_step.svh"
   `include "bmb_top_maint_bound.svh"
   `include "bmb_top_record_stall.svh"
@@ -305,6 +304,9 @@ module bmb_tb_top;
   `include "bmb_top_maint_row_high.svh"
   `include "bmb_top_peak_watchdog_one.svh"
   `include "bmb_top_small_repairs.svh"
+  `include "bmb_top_fine_give_up.svh"
+  `include "bmb_top_marker_timeout_lower.svh"
+  `include "bmb_top_selftest_sweep_check.svh"
 `endif
 
   // One process per entry of run_test, written by the build (dv/tb/bmb_tb_test_processes.py)

@@ -66,50 +66,6 @@
     if (sb.ctx_checked == 0) fail("no context was checked against the model");
   endtask
 
-  // A marker timeout lowered below the silence of a pause (Sequencer, Abort). Markers every
-  // 1,125 cycles stop, and 2,631 cycles after the last one MARKER_TIMEOUT goes from 9,000 to
-  // 1,900. The frame has been silent longer than the new limit, so it must be aborted within
-  // a few cycles of the write.
-  task automatic test_marker_timeout_lower();
-    localparam int unsigned StopShot = 5;
-    localparam int unsigned Pause = 2631;
-    localparam int unsigned Bound = 32;
-    longint unsigned last_marker;
-    longint unsigned written_at;
-    longint unsigned irq_at = 0;
-    bit [31:0] status;
-    bit [31:0] events;
-    reset_block();
-    wait_cleared();
-    setup_block(64, 16, 24);
-    reg_write("MARKER_TIMEOUT", 9000);
-    spad.stream = StreamUniform;
-    start_frames();
-    while (!(sb.frames.running && sb.frames.phase == PhaseCoarse && sb.frames.index == StopShot))
-      @(negedge clk);
-    last_marker = cycle;
-    drive_markers = 1'b0;
-    spad.stream = StreamOff;
-    while (cycle < last_marker + Pause) @(negedge clk);
-    reg_write("MARKER_TIMEOUT", 1900);
-    written_at = cycle;
-    while (!tb_if.irq && cycle < written_at + 2000) @(negedge clk);
-    if (tb_if.irq) irq_at = cycle;
-    sb.frame_aborted(PhaseCoarse);
-    sb.frames.timeout_abort();
-    reg_read("STATUS", status);
-    reg_read("EVENT_STATUS", events);
-    $display("FIGURE marker_timeout_lower written %0d cycles after the last marker, irq_o %0d cycles after the write, STATUS 0x%08h EVENT_STATUS 0x%08h",
-             written_at - last_marker, irq_at == 0 ? -1 : longint'(irq_at - written_at),
-             status, events);
-    if (irq_at == 0 || irq_at - written_at > Bound)
-      fail($sformatf("no abort within %0d cycles of the write", irq_at == 0 ? 2000 : Bound));
-    if (!events[SrcMarkerTimeout]) fail("MARKER_TIMEOUT event missing");
-    if (status[3:2] != PhaseIdle) fail($sformatf("STATUS 0x%08h after the timeout", status));
-    stop_frames();
-    wait_idle();
-  endtask
-
   // Markers at the edge that releases the internal reset are ignored (Interface, Reset), and
   // one in the first cycle after it is an ordinary marker. A good and a bad marker are each
   // presented in the last cycle of reset, then a good one in the first cycle after it.

@@ -1450,6 +1450,7 @@
       "peak_give_up_ahead": test_peak_give_up_ahead();
       "marker_timeout_lower": test_marker_timeout_lower();
       "reset_edge_markers": test_reset_edge_markers();
+      "fine_give_up": test_fine_give_up();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
