@@ -217,7 +217,7 @@ module bmb_accum
     assign maint_req[bank] = (maint_state_q == MaintIssue) && (maint_q.bank == BankBits'(bank));
     assign read_block = (scan_active && (slot_phase_q == BlockPhase))
         || (maint_req[bank] && (slot_phase_q == MaintBlockPhase));
-    assign inject_enable[bank] = inject_i.arm && !inject_used_q && inject_row_ok
+    assign inject_enable[bank] = inject_i.arm && !inject_used_q && !(|inject_hit) && inject_row_ok
         && (inject_i.bank == BankBits'(bank));
 
     bmb_accum_bank #(
@@ -390,24 +390,19 @@ module bmb_accum
   assign maint_rsp_valid_o = maint_rsp_valid_q;
   assign maint_rsp_o = maint_rsp_q;
 
-  // Injection fires once per arm
-  logic inject_done_q;
-
+  // Injection fires once per arm. The banks register their hits, so a hit still high
+  // blocks the next write until inject_used_q is set.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inject_used_q <= 1'b0;
-      inject_done_q <= 1'b0;
-    end else begin
-      inject_done_q <= |inject_hit;
-      if (!inject_i.arm) begin
-        inject_used_q <= 1'b0;
-      end else if (|inject_hit) begin
-        inject_used_q <= 1'b1;
-      end
+    end else if (!inject_i.arm) begin
+      inject_used_q <= 1'b0;
+    end else if (|inject_hit) begin
+      inject_used_q <= 1'b1;
     end
   end
 
-  assign inject_done_o = inject_done_q;
+  assign inject_done_o = |inject_hit;
 
   // ECC log (lowest bank first) and counters of every event
   logic                             event_any;

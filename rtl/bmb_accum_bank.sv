@@ -356,7 +356,21 @@ module bmb_accum_bank
     end
   end
 
-  assign inject_hit_o = inject_enable_i && sram_req && sram_write && (sram_row == inject_row_i);
+  // The hit leaves the bank a cycle late, so no path runs from maint_row_i to a port
+  logic inject_hit;
+  logic inject_hit_q;
+
+  assign inject_hit = inject_enable_i && sram_req && sram_write && (sram_row == inject_row_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_hit_q <= 1'b0;
+    end else begin
+      inject_hit_q <= inject_hit;
+    end
+  end
+
+  assign inject_hit_o = inject_hit_q;
 
   bmb_sram_sp #(
       .Depth(1 << RowBits),
@@ -392,7 +406,7 @@ module bmb_accum_bank
       .write_raw_i        (write_raw),
       .write_check_i      (maint_check_i),
       .write_data_o       (sram_wdata),
-      .inject_hit_i       (inject_hit_o),
+      .inject_hit_i       (inject_hit),
       .inject_slice_i     (inject_slice_i),
       .inject_flip_i      (inject_flip_i),
       .inject_fold_flip_i (inject_fold_flip_i),
@@ -665,7 +679,7 @@ module bmb_accum_bank
   assign track_zero = (clear_go && (clear_row_i == track_row))
       || (scan_go && scan_write_i && (scan_row_i == track_row));
   assign track_lost = (maint_go && maint_write_i && (maint_row_i == track_row))
-      || (inject_hit_o && (sram_row == track_row))
+      || (inject_hit && (sram_row == track_row))
       || (fix_rmw && (fix_row_q == track_row) && |(fix_uncorrectable | fix_address));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
