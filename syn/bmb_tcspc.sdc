@@ -27,19 +27,66 @@ proc share {unit ports percent} {
   }
 }
 
-# Exceptions of a unit laid out alone: the two ends of a path through the unit without a
-# flop, and the ports at the other end of those crossings, which then get less time in
-# their own unit. Every crossing still adds up to at least 100%.
+# Exceptions of a unit laid out alone. A path that crosses a unit without a flop has only
+# what its two port budgets leave, so its ports get budgets of their own, and so do the
+# ports at the other ends of those crossings, which then get less time in their own unit.
+# Every crossing still adds up to at least 100%. Each group below is one chain of units.
 
-# Bank port arbitration. The requests, slot marks and maintenance row come from flops of
-# bmb_accum, or compares of its slot counter, and drain_i straight from a flop of bmb_seq.
-# The grants go into the next-state logic of the scan, clear and maintenance engines.
+# Bank port arbitration, from the requests, slot marks and maintenance row to the grants.
+# The inputs are flops of bmb_accum or compares of its slot counter, and drain_i is the job
+# flop of bmb_seq. The grants go into the next-state logic of the scan, clear and
+# maintenance engines of bmb_accum.
 share bmb_accum_bank {
   scan_slot_i maint_slot_i maint_guard_i read_block_i drain_i
   scan_req_i clear_req_i maint_req_i maint_row_i
   scan_grant_o clear_grant_o maint_grant_o
 } 25
 share bmb_seq {drain_o} 75
+
+# Result handshake. The stale flag of res_o compares the timestamp with the frame's, the
+# result unit's ready takes the late flag of res_i, and the fine unit's progress pulse
+# takes that ready. The timestamp, sweep and deadline are flops of bmb_seq, and the
+# progress pulses only clear its watchdog counters. scan_valid_i comes from the scan
+# engine's output flop through an AND with the half bit at the top.
+share bmb_seq {timestamp_o ts_sweep_o peak_deadline_o} 85
+share bmb_seq {peak_progress_i fine_progress_i} 80
+share bmb_fine {timestamp_i ts_sweep_i} 15
+share bmb_fine {res_o} 50
+share bmb_result {res_i} 50
+share bmb_result {res_ready_o} 35
+share bmb_fine {res_ready_i scan_valid_i} 65
+share bmb_fine {progress_o} 20
+share bmb_peak {deadline_i} 15
+share bmb_peak {scan_valid_i} 65
+share bmb_peak {progress_o} 20
+
+# Window table reads in bmb_ingress. The fine unit's pixel is its engine's pixel flop and
+# the window goes into the engine's base flops. The register unit's pixels are bits of
+# paddr_i, which keeps the block's budget of 30%, and the window goes through the read
+# data mux into prdata_q. The loss and context reads end in flops of their units.
+share bmb_fine {win_pixel_o} 80
+share bmb_fine {win_i} 70
+share bmb_ingress {fine_win_pixel_i} 20
+share bmb_ingress {fine_win_o} 30
+share bmb_regs {paddr_i psel_i penable_i pwrite_i} 30
+share bmb_regs {win_pixel_o loss_rd_pixel_o ctx_rd_pixel_o} 60
+share bmb_ingress {reg_win_pixel_i loss_rd_pixel_i} 40
+share bmb_fine {ctx_rd_pixel_i} 40
+share bmb_ingress {reg_win_o} 25
+share bmb_regs {win_i} 75
+
+# Host access to the result table. A request from the APB slave is passed on in the same
+# cycle, and the table answers in the same cycle, into prdata_q and the port state of
+# bmb_regs.
+share bmb_regs {lg_req_valid_o lg_req_o} 40
+share bmb_result {lg_req_valid_i lg_req_i} 60
+share bmb_result {lg_rsp_valid_o lg_rsp_o} 15
+share bmb_regs {lg_rsp_valid_i lg_rsp_i} 85
+
+# Ring state in stat_o follows the ring enable of ctrl_i in the same cycle. bmb_regs
+# takes it through the status read mux into prdata_q.
+share bmb_result {stat_o} 30
+share bmb_regs {result_stat_i} 70
 
 # Delays of the synchronous ports
 set rst_port [get_ports rst_ni]
