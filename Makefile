@@ -185,6 +185,20 @@ pnr:
 	if [ -n "$$failed" ]; then echo "pnr: FAILED:$$failed"; exit 1; fi; \
 	echo "pnr: every unit clean"
 
+# Paths through each unit of PNR_UNITS from an input to an output without a flop, at the
+# build that make pnr lays it out at. The SDC gives their ports budgets of their own.
+PNR_SMALL_UNITS = $(shell sed -n 's/^BMB_SMALL_UNITS *= *//p' syn/config.mk)
+
+.PHONY: port-paths
+port-paths:
+	@failed=""; \
+	for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	  build=default; \
+	  case " $(PNR_SMALL_UNITS) " in *" $$unit "*) build=small ;; esac; \
+	  syn/port_paths.sh $(RTL) $(BUILD)/port_paths $$unit $$build || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "port-paths: FAILED:$$failed"; exit 1; fi
+
 # Gate-level reset check of each laid-out unit: the routed netlist from make pnr in Icarus,
 # from an all-X state through reset, with the platform's cell models and the testbench's
 # SRAM models

@@ -75,13 +75,67 @@ bits, and ``bmb_regs`` has 4,541 pins. At the default spacing of two tracks thes
 fit along the edge of a die of 40% utilization, so pins may sit on every track
 (``PLACE_PINS_ARGS``).
 
-The SDC is ``syn/bmb_tcspc.sdc`` (see :doc:`synthesis`, Constraints). It puts the same
-budget on a unit's ports as on the block's: 30% of the period outside the unit and 5% as the
-earliest change, at every input except ``clk_i`` and at every output. The unit's neighbours
-therefore each get 30% of the cycle on a path that crosses between units. In a unit,
-``rst_ni`` comes from the reset synchronizer of ``bmb_tcspc``, so it is timed as a
-synchronous input, and recovery and removal into every flop are checked once the flow has
-buffered the reset net.
+The SDC is ``syn/bmb_tcspc.sdc`` (see :doc:`synthesis`, Constraints). A unit leaves half
+of the period outside each of its ports, as the input or the output delay, so the sender
+and the receiver of a path between two units together get exactly one period. The earliest
+change is 5% of the period on every port. A path through a unit without a flop would have
+no time left in that unit, so its ports get budgets of their own from a short table in the
+SDC, and the ports at the other ends of those crossings get matching ones. Every crossing
+between units still adds up to at least the period. ``make port-paths`` finds these paths.
+It elaborates each unit of ``PNR_UNITS`` at the build it is laid out at, in Yosys down to
+generic gates, and lists every input that reaches an output without a flop, with the depth
+in gates (``syn/port_paths.sh``, ``syn/port_paths.py``, lists in
+``$(BUILD)/port_paths/<unit>.txt``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Unit
+     - Path without a flop
+     - Share of the period inside
+   * - ``bmb_accum_bank``
+     - Requests, slot marks and ``maint_row_i`` to the three grants
+     - 50%
+   * - ``bmb_fine``
+     - ``timestamp_i``, ``ts_sweep_i`` to the stale flag of ``res_o``
+     - 35%
+   * - ``bmb_fine``
+     - ``res_ready_i``, ``scan_valid_i`` to ``progress_o``
+     - 15%
+   * - ``bmb_peak``
+     - ``deadline_i`` to ``progress_o``
+     - 65%
+   * - ``bmb_peak``
+     - ``scan_valid_i`` to ``progress_o``
+     - 15%
+   * - ``bmb_result``
+     - ``res_i`` (late flag) to ``res_ready_o``
+     - 15%
+   * - ``bmb_result``
+     - ``lg_req_valid_i``, ``lg_req_i`` to ``lg_rsp_valid_o``, ``lg_rsp_o``
+     - 25%
+   * - ``bmb_result``
+     - ``ctrl_i`` (ring enable) to ``stat_o``
+     - 20%
+   * - ``bmb_ingress``
+     - ``fine_win_pixel_i`` to ``fine_win_o``
+     - 50%
+   * - ``bmb_ingress``
+     - ``reg_win_pixel_i`` to ``reg_win_o``
+     - 35%
+   * - ``bmb_regs``
+     - APB4 inputs to ``lg_req_valid_o``, ``lg_req_o``
+     - 30%
+   * - ``bmb_regs``
+     - ``paddr_i`` to ``win_pixel_o``, ``loss_rd_pixel_o``, ``ctx_rd_pixel_o`` (wires)
+     - 10%
+
+``bmb_seq`` has no such path, since its ``evt_watchdog_o`` is the OR of two of its flops.
+The APB4 inputs of ``bmb_regs`` keep the block's budget of 30% outside, because their
+sender is outside the block. In a unit, ``rst_ni`` comes from the reset synchronizer of
+``bmb_tcspc``, so it is timed as a synchronous input, and recovery and removal into every
+flop are checked once the flow has buffered the reset net.
 
 Flow settings
 -------------
@@ -378,10 +432,18 @@ from ``make synth`` has its own runs (:doc:`synthesis`, Gate-level runs of the w
 What is not covered
 -------------------
 
-* Only ``bmb_seq`` has a clean layout of this release, ``bmb_peak`` and ``bmb_regs`` have
-  clean layouts of earlier releases, and the block has never been assembled from the units.
-  Paths that cross from one unit into another are covered only by the 30% budget on each
-  side.
+* The block has never been assembled from the units. A path from one unit into another is
+  checked only against the port budgets on its two sides. Logic that sits in no laid-out
+  unit is in no budget (the glue of ``bmb_tcspc``, such as the AND of ``scan_valid`` with
+  the half bit, and ``bmb_accum`` outside its banks, such as the injection enable from
+  ``inject_i``). It is timed only by ``make synth`` on the whole block.
+* The layouts of ``bmb_seq``, ``bmb_peak`` and ``bmb_regs`` above were made under an earlier
+  budget of 30% of the period outside every unit port and have not been repeated under the
+  present one. The budgets of the paths through ``bmb_fine``, ``bmb_peak``, ``bmb_result``,
+  ``bmb_ingress`` and ``bmb_regs`` are set from the logic depth of the elaborated units and
+  have not been met in a layout yet.
+* The slacks include no clock uncertainty and no timing derate, so they hold no margin for
+  clock jitter or on-chip variation.
 * Parasitics are extracted at one RC corner and used for both timing corners.
 * The macros are timed with the placeholder ``fakeram7`` models. The run stops at the final
   database and writes no GDS.

@@ -116,12 +116,17 @@ every output, so the same file also constrains a unit laid out on its own (see
      - Reason
    * - Inputs: TDC lanes, shot markers, AXI4 responses, APB4
      - max 667 ps, min 111 ps
-     - The sender may use 70% of the period, and its output does not change until 5% of
+     - The sender may use 30% of the period, and its output does not change until 5% of
        the period after the edge.
    * - Outputs: AXI4 write master, APB4 read data and response, ``irq_o``
      - max 667 ps, min −111 ps
      - The receiver needs 30% of the period for its own logic and setup, and a hold time of
        5% of the period.
+   * - Inputs and outputs of a unit laid out on its own
+     - max 1111 ps, min 111 ps (−111 ps at outputs)
+     - The sender and the receiver of a path between two units share the period. The ports
+       of a path through a unit without a flop have budgets of their own (see
+       :doc:`layout`, Units as flow tops).
    * - Inputs and ``rst_ni``
      - driven by ``BUFx2_ASAP7_75t_R``
      - A realistic input slew
