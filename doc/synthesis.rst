@@ -122,6 +122,11 @@ every output, so the same file also constrains a unit laid out on its own (see
      - max 667 ps, min −111 ps
      - The receiver needs 30% of the period for its own logic and setup, and a hold time of
        5% of the period.
+   * - Inputs and outputs of a unit laid out on its own
+     - max 1111 ps, min 111 ps (−111 ps at outputs)
+     - The sender and the receiver of a path between two units share the period. The ports
+       of a path through a unit without a flop have budgets of their own (see
+       :doc:`layout`, Units as flow tops).
    * - Inputs and ``rst_ni``
      - driven by ``BUFx2_ASAP7_75t_R``
      - A realistic input slew
