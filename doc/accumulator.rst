@@ -28,7 +28,8 @@ The unit is split over six files:
    * - ``rtl/bmb_accum_queue.sv``
      - The request queue of a bank with its push stage, merge and head register
    * - ``rtl/bmb_accum_scan.sv``
-     - Scan engine with its two-group buffer and the clip reports
+     - Scan engine with its two-group buffer, the clip reports and the loss reports of a
+       stopped scan
    * - ``rtl/bmb_accum_clear.sv``
      - Clear engine
 
@@ -282,8 +283,8 @@ uncorrectable) error over a corrected error.
   are replaced by zero before the increment is added, and the result is written back under
   a fresh code, so the error is reported once.
 * The same errors read by the scan raise the same events. They do not set the error bit, but
-  the scan flags the word and the rest of the pixel, and leaves the word's clip count out of
-  the pixel's clip report (see below).
+  the scan flags the word and the rest of the pixel, and leaves the word out of the pixel's
+  clip or loss report (see below).
 
 ``ecc_valid_o`` and ``ecc_o`` carry at most one event per cycle, from the lowest bank when
 several banks report at once, registered one cycle after the correct stage. Events from the
@@ -324,18 +325,62 @@ a clip count of 1,500,000 is reported with 700,000. Together with the restart in
 pipeline (see `ECC`_), a pixel's clip report never holds a count that an uncorrectable word
 supplied.
 
-A pulse on ``scan_cmd_i.stop`` ends delivery and clip reports. The word waiting at the output
-is dropped and no later word is handed out, but the banks keep reading and clearing until the
-whole half is zero. From then on the delivery side drops the rest of the oldest group in one
-cycle as soon as all eight of its words are in the buffer, so the half is cleared at close to
-port speed. Each bank needs a read and a zero write per group, and waiting for a free buffer
-slot adds about half a cycle to that. On an idle port a scan stopped at its first word is done
-in 2,564 cycles in the default build (``make test-accum``), against 8,198 for a full scan.
+Stopped scan
+~~~~~~~~~~~~
 
-The error bits of the remaining pixels are cleared as their last groups are dropped. No clip
-report is sent for the pixel in progress at the stop or for any later pixel, so the clip
-counts of those pixels never reach ``LOSS`` (see :doc:`interface`, Events). ``scan_busy_o`` is
-high from the start until the half is cleared and the last word has left the output register.
+A pulse on ``scan_cmd_i.stop`` ends delivery. ``scan_valid_o`` is low from the cycle of the
+pulse on, so a word waiting at the output is not taken and counts as dropped. The banks keep
+reading and clearing until the whole half is zero. From then on the delivery side drops the
+rest of the oldest group in one cycle as soon as all eight of its words are in the buffer, so
+the half is cleared at close to port speed. Each bank needs a read and a zero write per group,
+and waiting for a free buffer slot adds about half a cycle to that.
+
+A dropped word is not lost to ``LOSS``. Each dropped group goes into an adder tree that sums
+the four counters and the clip count of every clean word of the group (a word read with an
+uncorrectable or address error adds nothing). The tree has one add per stage and six stages,
+from 32 counters and eight clip counts down to one group sum of 26 bits, and takes a group
+every cycle. Its last stage adds the group sum to the pixel sum, and after the pixel's last
+group ``clip_valid_o`` sends the pixel sum as the pixel's loss report, one per pixel.
+
+The pixel in progress at the stop starts from the clip sum of its clean words handed out so
+far, so it still gets exactly one report. Words of that pixel that were handed out count as
+delivered and add only their clip counts, and every word from the first one not taken adds its
+counters as well. The word left at the output goes into the tree on its own in the cycle of
+the stop, and a group that was partly handed out adds only its words from ``deliver_word_q``
+on. For example, with the stop while word 5 of pixel 7 waits at the output, pixel 7 is
+reported with the clip counts of its words 0 to 4 plus counters and clip counts of its words 5
+to 63, and every later pixel with counters and clip counts of all 64 words.
+
+A pixel can lose at most 64 words of four 14-bit counters and a 22-bit clip count (the wide
+build), 272,629,440, which fits the 29 bits of the report, so the sums never saturate. The
+scan checks this bound for its build when it is elaborated.
+
+A pulse on ``scan_cmd_i.start`` together with ``scan_cmd_i.stop`` starts a scan that is
+stopped from the beginning. The sequencer uses it to empty a half that nobody will read, after
+an abort, so every event of that half reaches ``LOSS``. The clear engine is used only after
+reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 20 25
+
+   * - Scan on an idle port, 128 pixels of 64 words (default and wide builds)
+     - Cycles
+     - Make target
+   * - Scan stopped at its first word
+     - 2,569
+     - ``make test-accum``
+   * - Scan started stopped (a half emptied after an abort), started in each of the 16 slot
+       phases (wide build) and in two cases of the default build
+     - 2,569 to 2,572
+     - ``make test-accum``
+
+The error bits of the remaining pixels are cleared as their last groups are dropped.
+``scan_busy_o`` is high from the start until the half is cleared, the last word has left the
+output register and the last group has left the adder tree. The last loss report is sent in
+the cycle in which ``scan_busy_o`` falls. Under traffic every scan access is granted within 16
+cycles, so a stopped scan ends within two slot periods per group of the half plus 128 cycles
+(32,896 cycles in the default build), and the scan asserts this bound.
 
 The scan must only be started on a half that is drained and receives no increments. The bank
 asserts this.
@@ -343,7 +388,9 @@ asserts this.
 Clear engine
 ------------
 
-A pulse on ``clear_cmd_i.start`` clears the halves set in ``clear_cmd_i.halves``. Each bank
+The clear engine writes zero words without reading them, so it is used only after reset,
+before any event has been accepted. A pulse on ``clear_cmd_i.start`` clears the halves set in
+``clear_cmd_i.halves``. Each bank
 steps through every row of those halves on its own and writes a zero word under its valid
 code, one row per cycle when the port is free of write-backs and reads. An idle block clears
 one half in 1,025 cycles and both in 2,049 cycles in the default build (``make
@@ -488,7 +535,10 @@ build (last row of the table).
        of ``inc_ready_o`` low, then a one-bank stream while half 1 is scanned with
        backpressure, and the longest wait for a scan slot
    * - scan stop
-     - Stop after three pixels, nothing delivered afterwards, the half cleared
+     - Random traffic, a stop in the middle of pixel 3 under backpressure, nothing delivered
+       afterwards, the half cleared. Then the same traffic emptied by a scan started stopped.
+       Every loss report is checked against the testbench's record of the increments it
+       pushed
    * - clear engine
      - One half cleared, the other kept
    * - single-bit
@@ -518,6 +568,12 @@ build (last row of the table).
    * - scan start phases
      - A scan of half 1 started in each of the 16 phases of the slot counter under the
        one-bank stream into half 0, no scan access waiting 16 cycles
+   * - stopped scan
+     - A stop in the middle of pixel 7 with its word 5 waiting at the output and a stop with
+       the last word of pixel 2 waiting, a double-bit and an address error among the dropped
+       words (they add nothing), a stop at the first word, and a half started stopped with one
+       pixel of 64 words at their largest counters and clip counts. Every loss report exact,
+       with the wind-down times
    * - whole phases
      - 450,000 cycles of two events into half 0 while half 1 is scanned: random traffic with
        one scan, random traffic with scans back to back, the retroreflector with scans back

@@ -324,9 +324,13 @@ current design. A row whose test does not exist yet says so.
        stream of the throughput target clips about 3.6 million increments a frame, so a pixel
        saturates in its fifth frame and later losses go uncounted.
      - minor
-     - None in the RTL. The Ingress document states the saturation, and the known-issues list
-       carries it. The host must read ``LOSS`` often enough and keep its own differences.
-     - No test runs five frames of full-length saturation
+     - ``LOSS`` is cleared by its read (access RC). The counter is read and cleared in one
+       cycle, and an update of the pixel in that cycle is added to zero and kept, so the sum
+       over reads is exact while the host reads each pixel once a frame. Saturation remains
+       for a host that does not read.
+     - ``make formal FORMAL_NAMES=loss_read`` (reported amounts equal returned values plus
+       count, by induction at the small build) and the loss counters' concurrent assertions
+       in every simulation. No test runs five frames of full-length saturation
 
 The same review worked these cases through and found no fault in them: the maintenance
 slot's guard phases and its 24-cycle bound from take to answer, GO to DONE within 26 cycles,

@@ -165,20 +165,32 @@ An accepted event can still be lost inside the block when a lane's queue is full
 loss is counted in ``DROPPED`` and in the pixel's ``LOSS`` counter, and raises the
 ``LANE_DROP`` event. Increments that a saturated counter cannot hold are also added to the
 pixel's ``LOSS`` counter, once per frame and half, when the histogram is read out. So for
-every pixel, accepted events equal histogram counts plus ``LOSS``. The limit is stated
-under `Bank conflicts`_.
+every pixel, accepted events equal delivered histogram counts plus ``LOSS``, where
+``LOSS`` is summed over its reads (see below). The limit is stated under `Bank conflicts`_.
+
+A readout cut short by a processing deadline or an abort still reads and clears its whole
+half. Every word it reads but does not deliver adds
+its four counters and its clip count to its pixel's ``LOSS``. For the pixel in progress at
+the stop, the words delivered before the stop count as delivered and the rest add their
+counters, and the clip counts of all its clean words are added as usual. A frame aborted in
+its coarse phase empties its half in the same way, by a read and clear, so its accepted
+events reach ``LOSS`` and are not wiped by a plain clear. The clear engine's plain zero
+write is used only after reset, when no event has been accepted yet.
 
 ``LOSS`` counts only trusted values. A histogram word that is found uncorrectable, or with
 an address error, while an increment is applied starts again from zero, counters and clip
 count, before the increment is added. A word that the readout finds with such an error is
-read out with its counters as read, but its clip count is not added to ``LOSS``. So a pixel's ``LOSS`` holds its drops
-and the clips of words read clean, and an uncorrectable word adds nothing to it. Such a
-pixel's record is flagged with cause ECC, and the invariant above does not hold for it.
+read out with its counters as read, but neither its counters nor its clip count are added to
+``LOSS``. So a pixel's ``LOSS`` holds its drops, the clips of words read clean and the
+counters of clean words a stopped readout discarded, and an uncorrectable word adds nothing
+to it. Such a pixel's record is flagged with cause ECC, and the invariant above holds only
+with that word left out. This is the one exception.
 
-A readout cut short by a deadline or an abort is the other exception. Its half is still read
-and cleared, but no clip report is sent from the pixel in progress at the stop on, so the clip
-counts of those pixels in that half are not added to ``LOSS`` and the invariant does not hold
-for them either.
+A read of ``LOSS[p]`` returns the count and clears it in the same cycle. A drop or a loss
+report of pixel ``p`` that is applied in the cycle of the clear is counted in the new value,
+so nothing is lost between two reads. A host that reads every pixel's ``LOSS`` once a frame
+therefore never sees it saturate. Without reads the counter saturates at ``2^24 - 1``, and a
+saturated read means that the sum over reads is no longer exact.
 
 Shot markers
 ------------
@@ -194,6 +206,13 @@ For each good marker the block computes ``d = (seq - previous good seq) mod 2^16
   ``SHOTS_LOST``, the frame is marked degraded and the ``SEQ_GAP`` event is raised;
 * ``d = 0`` or ``d > SEQ_LIMIT`` (a backward jump or a forward jump beyond the limit) aborts
   the running frame.
+
+After an abort, the next frame starts at the first good marker after every half of the
+aborted frame has been emptied by a read and clear (see Events). On an idle scan engine that
+takes about 2,600 cycles. The empty shares the scan engine with the fine estimation of the
+previous frame and waits for an estimation scan that is under way, so the next frame can
+start as late as the end of that estimation. Markers in between start nothing, and events
+are rejected (``REJ_PHASE``).
 
 The first good marker after reset has nothing to compare with and counts as normal.
 
@@ -418,8 +437,8 @@ Register map
 ------------
 
 Every register is 32 bits wide at a word-aligned byte offset on the APB slave. Access: RW
-read/write, RO read-only, W1C write one to clear. "Idle" means the register can only be
-written while ``STATUS.IDLE`` is high, and "ring off" means only while
+read/write, RO read-only, RC read-only and cleared by the read, W1C write one to clear.
+"Idle" means the register can only be written while ``STATUS.IDLE`` is high, and "ring off" means only while
 ``RING_CTRL.ENABLE`` is low. A write takes effect in the cycle after its access phase ("next
 cycle" in the last column), and the column also says what the write starts. Fields are
 given as bits, name and reset value. Bits outside the listed fields read as zero and are
@@ -774,8 +793,8 @@ are described in :doc:`registers`.
      - next cycle
    * - 0x1000 + 4p
      - ``LOSS[p]``
-     - RO, one wait state
-     - [23:0] loss counter of pixel p (0)
+     - RC, one wait state
+     - [23:0] loss counter of pixel p, cleared by the read (0)
      - not writable
    * - 0x1400 + 8p
      - ``WINDOW[p]`` word 0
@@ -1013,7 +1032,8 @@ Where requests meet
        ends.
    * - APB read of a per-pixel table against a hardware update of the same entry
      - The read returns the value before or after the update, never a mix. For ``LOSS``
-       two drop reports and a clip report in one cycle all count.
+       two drop reports and a loss report in one cycle all count, and an update applied in
+       the cycle of a read's clear is kept in the new value.
    * - Interrupt push and pop in one cycle
      - Both happen, also on a full queue.
    * - Event on a source whose ``EVENT_STATUS`` bit is cleared in the same cycle

@@ -291,7 +291,8 @@ module bmb_accum
   bmb_accum_scan #(
       .Cfg        (Cfg),
       .scan_word_t(scan_word_t),
-      .clip_rpt_t (clip_rpt_t)
+      .clip_rpt_t (clip_rpt_t),
+      .SlotPeriod (SlotPeriod)
   ) u_scan (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),

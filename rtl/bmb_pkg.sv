@@ -225,7 +225,8 @@ package bmb_pkg;
     logic [TagBits-1:0] tag;
   } inc_req_t;
 
-  // Accumulator to ingress: a pixel's summed clip count, once per scanned pixel
+  // Accumulator to ingress: a pixel's loss amount for one readout of a half, the clip counts
+  // of its clean words plus the counters of clean words that a stopped readout discarded
   typedef struct packed {
     logic [PixelBits-1:0] pixel;
     logic [ClipSumBits-1:0] count;

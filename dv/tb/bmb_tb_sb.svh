@@ -198,8 +198,23 @@ class bmb_tb_sb;
   longint clip_reported[PixelsMax];
   longint drops[PixelsMax];
   longint half_clips[2][PixelsMax];
-  longint voided[PixelsMax];
   longint clip_expected[PixelsMax][$];
+  // Accepted, not yet delivered rest of a flagged pixel's scan, beside its expected clip
+  // report, so the report can take the pixel's flagged events out of the host invariant
+  longint flagged_rest[PixelsMax][$];
+  localparam longint NotFlagged = -(longint'(1) << 62);
+  longint excluded[PixelsMax];
+  // Readouts stopped or aborted before they delivered a pixel: events they took and loss
+  // reports with no delivered pixel behind them, balanced at the end
+  longint owed[PixelsMax];
+  longint stopped_reported[PixelsMax];
+  longint stopped_reports;
+  longint partial_sum[2][PixelsMax];
+  // LOSS as the host read it, summed over every read since reset
+  longint loss_read_sum[PixelsMax];
+  longint loss_reads;
+  longint loss_saturated_reads;
+  longint loss_reads_nonzero;
   longint scanned_pixels;
   longint flagged_pixels;
   longint coarse_drops[int];
@@ -213,8 +228,6 @@ class bmb_tb_sb;
   bit allow_partial_scan;
   // Records with cause deadline are compared with the model too
   bit check_deadline_records;
-  // A half whose contents an abort threw away, until it is next accumulated
-  bit void_half[2];
   longint sequence_records[int];
 
   // Invariant 2
@@ -306,9 +319,9 @@ class bmb_tb_sb;
       scan_clean_clip[half][pixel] = 0;
       scan_model_clip[half][pixel] = 0;
       scan_error[half][pixel] = 0;
+      partial_sum[half][pixel] = 0;
     end
     scan_next_pixel = '{0, 0};
-    void_half = '{0, 0};
     foreach (word_hits[half, pixel, word]) begin
       word_hits[half][pixel][word] = 0;
       word_hits_total[half][pixel][word] = 0;
@@ -323,6 +336,7 @@ class bmb_tb_sb;
       coarse_fresh[pixel] = 0;
       fine_fresh[pixel] = 0;
       clip_expected[pixel].delete();
+      flagged_rest[pixel].delete();
     end
     ctx_store.delete();
     next_pixel.delete();
@@ -352,8 +366,28 @@ class bmb_tb_sb;
       accepted_pixel[pixel] = 0;
       half_clips[0][pixel] = 0;
       half_clips[1][pixel] = 0;
-      voided[pixel] = 0;
       trusted_clip[pixel] = 0;
+      excluded[pixel] = 0;
+      owed[pixel] = 0;
+      stopped_reported[pixel] = 0;
+      loss_read_sum[pixel] = 0;
+    end
+    stopped_reports = 0;
+    loss_reads = 0;
+    loss_saturated_reads = 0;
+    loss_reads_nonzero = 0;
+  endfunction
+
+  // One completed APB read of LOSS[p], which clears the counter (Interface specification,
+  // Events), so the host's view is the sum over reads
+  function void loss_read(int pixel, bit [31:0] value);
+    loss_reads++;
+    loss_read_sum[pixel] += longint'(value);
+    if (value != 0) loss_reads_nonzero++;
+    if (longint'(value) >= (longint'(1) << LossBits) - 1) begin
+      loss_saturated_reads++;
+      fail($sformatf("LOSS[%0d] read %0d, saturated, so the sum over reads is no longer exact",
+                     pixel, value));
     end
   endfunction
 
@@ -423,26 +457,18 @@ class bmb_tb_sb;
     return clip;
   endfunction
 
-  // The events of an aborted half are cleared, not scanned, so they leave the invariant
-  function void frame_aborted(phase_e phase);
-    for (int half = 0; half < 2; half++) begin
-      if (half == 1 && phase != PhaseFine) continue;
-      void_half[half] = 1'b1;
-      foreach (pending[half][pixel]) begin
-        voided[pixel] += pending[half][pixel];
-        pending[half][pixel] = 0;
-        for (int index = 0; index < 256; index++) counter_hits[half][pixel][index] = 0;
-        for (int word = 0; word < 64; word++) spoiled[half][pixel][word] = 1'b0;
-      end
-    end
-  endfunction
-
-  // A stopped scan clears the rest of its half instead of handing it out, so the events
-  // still pending there leave the invariant, and the next scan starts at pixel 0
-  function void void_scanned_half(int half);
+  // A half is read and cleared before it takes events again, so whatever a readout did not
+  // deliver, stopped by a deadline or an abort, went to LOSS through loss reports. Called
+  // where the half starts to accumulate again and at the end, it moves those events into the
+  // balance of stopped readouts, net of the counters the pixel in progress delivered.
+  function void settle_half(int half);
     for (int pixel = 0; pixel < int'(cfg.Pixels); pixel++) begin
-      voided[pixel] += pending[half][pixel];
+      if (pending[half][pixel] == 0 && scan_words[half][pixel] == 0 &&
+          partial_sum[half][pixel] == 0)
+        continue;
+      owed[pixel] += pending[half][pixel] - scan_sum[half][pixel] - partial_sum[half][pixel];
       pending[half][pixel] = 0;
+      partial_sum[half][pixel] = 0;
       scan_words[half][pixel] = 0;
       scan_sum[half][pixel] = 0;
       scan_clip[half][pixel] = 0;
@@ -460,6 +486,26 @@ class bmb_tb_sb;
     ref_ingress.clear_windows();
   endfunction
 
+  // Stopped readouts against their loss reports, at the end of a run. Drops in a stopped
+  // readout cannot be told from its discarded counts, so they count as drops only where the
+  // test allows drops.
+  function void settle_stopped();
+    settle_half(0);
+    settle_half(1);
+    for (int pixel = 0; pixel < int'(cfg.Pixels); pixel++) begin
+      longint rest = owed[pixel] - stopped_reported[pixel];
+      if (rest < 0)
+        fail($sformatf("invariant 1: pixel %0d has loss reports of %0d from stopped readouts, but only %0d events were left undelivered",
+                       pixel, stopped_reported[pixel], owed[pixel]));
+      else if (rest > 0 && !allow_drops)
+        fail($sformatf("invariant 1: pixel %0d lost %0d of the %0d events its stopped readouts did not deliver (loss reports %0d)",
+                       pixel, rest, owed[pixel], stopped_reported[pixel]));
+      else drops[pixel] += rest;
+      owed[pixel] = 0;
+      stopped_reported[pixel] = 0;
+    end
+  endfunction
+
   // One word on the scan channel
   function void scan_word(scan_word_t word);
     int half = word.half;
@@ -473,13 +519,21 @@ class bmb_tb_sb;
       if (!allow_partial_scan)
         fail($sformatf("scan: half %0d pixel %0d word %0d, expected word %0d", half, pixel,
                        word.word, scan_words[half][pixel]));
+      partial_sum[half][pixel] += scan_sum[half][pixel];
       scan_words[half][pixel] = 0;
       scan_sum[half][pixel] = 0;
       scan_clip[half][pixel] = 0;
       scan_clean_clip[half][pixel] = 0;
       scan_model_clip[half][pixel] = 0;
       scan_error[half][pixel] = 0;
-      if (word.word != 0) return;
+      // A word out of sequence is still delivered, so its counters count
+      if (word.word != 0) begin
+        for (int counter = 0; counter < CountersPerWord; counter++) begin
+          counted[pixel] += word.count[counter] & counter_max;
+          partial_sum[half][pixel] += word.count[counter] & counter_max;
+        end
+        return;
+      end
     end
     if (scan_words[half][pixel] == 0 && pixel != scan_next_pixel[half] && !allow_partial_scan)
       fail($sformatf("scan: half %0d pixel %0d out of order, expected %0d", half, pixel,
@@ -488,6 +542,7 @@ class bmb_tb_sb;
       int unsigned value = word.count[counter] & counter_max;
       scan_counts[half][pixel][word.word * CountersPerWord + counter] = value;
       scan_sum[half][pixel] += value;
+      counted[pixel] += value;
     end
     scan_clip[half][pixel] += word.clip;
     // A word the scan reads with an uncorrectable error keeps its clip count out of the
@@ -514,7 +569,7 @@ class bmb_tb_sb;
     scanned_pixels++;
     // A pixel flagged by an uncorrectable error carries no trusted counts
     if (scan_error[half][pixel]) flagged_pixels++;
-    if (void_half[half] || scan_error[half][pixel]) lost = 0;
+    if (scan_error[half][pixel]) lost = 0;
     else if (lost < 0)
       fail($sformatf("invariant 1: half %0d pixel %0d holds %0d counts and %0d clipped, but only %0d events were accepted",
                      half, pixel, scan_sum[half][pixel], scan_clip[half][pixel],
@@ -532,10 +587,11 @@ class bmb_tb_sb;
       coarse_clips[frames.frame] += scan_clip[half][pixel];
       coarse_accepted[frames.frame] += pending[half][pixel];
     end
-    counted[pixel] += scan_sum[half][pixel];
     half_clips[half][pixel] += scan_clip[half][pixel];
     drops[pixel] += (lost > 0) ? lost : 0;
     clip_expected[pixel].push_back(scan_clean_clip[half][pixel]);
+    flagged_rest[pixel].push_back(scan_error[half][pixel] ?
+                                  pending[half][pixel] - scan_sum[half][pixel] : NotFlagged);
     trusted_clip[pixel] += scan_model_clip[half][pixel];
     pending[half][pixel] = 0;
     scan_done_cycle[half][pixel] = tb_cycle;
@@ -577,6 +633,7 @@ class bmb_tb_sb;
         int unsigned count = (hits > counter_max) ? counter_max : hits;
         scan_counts[half][pixel][bin] = count;
         scan_sum[half][pixel] += count;
+        counted[pixel] += count;
         scan_clip[half][pixel] += hits - count;
       end
       scan_clean_clip[half][pixel] = scan_clip[half][pixel];
@@ -584,6 +641,7 @@ class bmb_tb_sb;
       clip_reported[pixel] += scan_clip[half][pixel];
       pixel_scanned(half, pixel);
       void'(clip_expected[pixel].pop_back());
+      void'(flagged_rest[pixel].pop_back());
       if (half == 0) begin
         ctx_t entry = bmb_ref_pkg::ref_peak(cfg, shadow, coarse_hist[pixel], 1'b0,
                                             PixelBits'(pixel), TagBits'(frames.frame));
@@ -599,15 +657,26 @@ class bmb_tb_sb;
   function void clip_report(clip_rpt_t report);
     int pixel = report.pixel;
     longint expected;
+    longint rest;
+    if (pixel >= int'(cfg.Pixels)) begin
+      fail($sformatf("loss report for pixel %0d beyond the build", pixel));
+      return;
+    end
     clip_reported[pixel] += report.count;
+    // A stopped readout reports the pixels it did not deliver in full
     if (clip_expected[pixel].size() == 0) begin
-      fail($sformatf("clip report for pixel %0d with no scanned pixel behind it", pixel));
+      stopped_reported[pixel] += report.count;
+      stopped_reports++;
       return;
     end
     expected = clip_expected[pixel].pop_front();
+    rest = flagged_rest[pixel].pop_front();
     if (report.count != expected)
       fail($sformatf("clip report: pixel %0d count %0d, its words held %0d", pixel, report.count,
                      expected));
+    // The events of a flagged scan that neither its counters nor its report hold were in a
+    // word read with an error
+    if (rest != NotFlagged) excluded[pixel] += rest - longint'(report.count);
   endfunction
 
   // Invariant 2: the window comes from this pixel's coarse histogram of this frame

@@ -223,9 +223,9 @@ module bmb_tb_top;
       aborts_before = sb.frames.aborts;
       started_before = sb.frames.started;
       if (tb_if.mk_valid && tb_if.mk_parity == ^tb_if.mk_seq) sb.frames.marker(tb_if.mk_seq);
-      if (sb.frames.aborts != aborts_before) sb.frame_aborted(phase_before);
-      if (sb.frames.started != started_before) sb.void_half[0] = 1'b0;
-      if (sb.frames.phase == PhaseFine && phase_before != PhaseFine) sb.void_half[1] = 1'b0;
+      // A half takes events again only after its last readout has ended
+      if (sb.frames.started != started_before) sb.settle_half(0);
+      if (sb.frames.phase == PhaseFine && phase_before != PhaseFine) sb.settle_half(1);
       if (sb.frames.phase == PhaseGap && phase_before != PhaseGap) sb.gap_started();
 `ifdef BMB_GATE
       // No scan channel to watch, so the model scans each half as its phase ends
@@ -256,6 +256,17 @@ module bmb_tb_top;
       $display("TB ERROR: cycle watchdog expired after %0d cycles in test %s", cycle, test_name);
       $display("FAIL %s", test_name);
       $fatal(1, "watchdog");
+    end
+  end
+
+  // Every completed LOSS read reaches the scoreboard, whichever task made it, because the
+  // read clears the counter
+  always @(posedge clk) begin
+    bit [ApbAddrBits-1:0] offset;
+    if (sb != null && regs != null && tb_if.rst_n && tb_if.psel && tb_if.penable &&
+        tb_if.pready && !tb_if.pwrite && !tb_if.pslverr) begin
+      offset = tb_if.paddr - reg_addr("LOSS", 0);
+      if (offset < ApbAddrBits'(4 * Cfg.Pixels)) sb.loss_read(int'(offset >> 2), tb_if.prdata);
     end
   end
 
@@ -298,6 +309,7 @@ module bmb_tb_top;
   `include "bmb_top_maint_bound.svh"
   `include "bmb_top_record_stall.svh"
   `include "bmb_top_review_cases.svh"
+  `include "bmb_top_loss_read.svh"
 `endif
 
   // One process per entry of run_test, written by the build (dv/tb/bmb_tb_test_processes.py)

@@ -122,28 +122,36 @@
     longint drop_total = 0;
     int unsigned trusted_loss_pixels = 0;
     int unsigned trusted_loss_exact = 0;
+    longint excluded_total = 0;
     // Counters lag the ports by a few cycles, so the stimulus stops before they are read
     drive_markers = 1'b0;
     spad.stream = StreamOff;
     cycles(50);
+    sb.settle_stopped();
     for (int pixel = 0; pixel < Cfg.Pixels; pixel++) begin
+      longint loss;
       read_loss(pixel, data);
-      loss_total += data;
+      loss = sb.loss_read_sum[pixel];
+      loss_total += loss;
       drop_total += sb.drops[pixel];
-      if (sb.pending[0][pixel] != 0 || sb.pending[1][pixel] != 0)
-        fail($sformatf("pixel %0d has %0d/%0d accepted events never scanned", pixel,
-                       sb.pending[0][pixel], sb.pending[1][pixel]));
-      if (longint'(data) != sb.clip_reported[pixel] + sb.drops[pixel])
-        fail($sformatf("invariant 1: pixel %0d LOSS %0d, clipped %0d + dropped %0d (accepted %0d, counted %0d)",
-                       pixel, data, sb.clip_reported[pixel], sb.drops[pixel],
+      excluded_total += sb.excluded[pixel];
+      if (loss != sb.clip_reported[pixel] + sb.drops[pixel])
+        fail($sformatf("invariant 1: pixel %0d LOSS %0d summed over reads, loss reports %0d + dropped %0d (accepted %0d, counted %0d)",
+                       pixel, loss, sb.clip_reported[pixel], sb.drops[pixel],
                        sb.accepted_pixel[pixel], sb.counted[pixel]));
+      // The host's view: delivered counts plus LOSS, leaving out only scans read with an
+      // error
+      if (sb.accepted_pixel[pixel] != sb.counted[pixel] + loss + sb.excluded[pixel])
+        fail($sformatf("invariant 1: pixel %0d accepted %0d, delivered counts %0d + LOSS %0d + in words read with an error %0d",
+                       pixel, sb.accepted_pixel[pixel], sb.counted[pixel], loss,
+                       sb.excluded[pixel]));
       if (zero_loss && sb.drops[pixel] != 0)
         fail($sformatf("pixel %0d dropped %0d events", pixel, sb.drops[pixel]));
       if (sb.check_trusted_loss) begin
         trusted_loss_pixels++;
-        if (longint'(data) != sb.trusted_clip[pixel] + sb.drops[pixel])
+        if (loss != sb.trusted_clip[pixel] + sb.drops[pixel])
           fail($sformatf("trusted loss: pixel %0d LOSS %0d, its clean words clipped %0d and it dropped %0d",
-                         pixel, data, sb.trusted_clip[pixel], sb.drops[pixel]));
+                         pixel, loss, sb.trusted_clip[pixel], sb.drops[pixel]));
         else trusted_loss_exact++;
       end
     end
@@ -186,19 +194,14 @@
         fail($sformatf("ring drop counters %0d + %0d + %0d, records produced but not in the ring %0d",
                        full, fifo, age, sb.ring_skipped + sb.res_queue.size()));
     end
-    $display("FIGURE accepted %0d counted_plus_loss %0d loss %0d dropped %0d cleared_by_abort %0d",
-             sb.accepted, count_total() + loss_total, loss_total, drop_total, voided_total());
+    $display("FIGURE accepted %0d counted_plus_loss %0d loss %0d dropped %0d in_error_words %0d loss_reads %0d nonzero %0d stopped_reports %0d",
+             sb.accepted, count_total() + loss_total, loss_total, drop_total, excluded_total,
+             sb.loss_reads, sb.loss_reads_nonzero, sb.stopped_reports);
     reg_read("EVENT_STATUS", data);
     $display("COVER rejects parity %0d pixel %0d window %0d phase %0d fine %0d event_status 0x%04h",
              sb.rejects[RejParity], sb.rejects[RejPixel], sb.rejects[RejWindow],
              sb.rejects[RejPhase], sb.rejects[RejFine], data[15:0]);
   endtask
-
-  function automatic longint voided_total();
-    longint total = 0;
-    foreach (sb.voided[pixel]) total += sb.voided[pixel];
-    return total;
-  endfunction
 
   function automatic longint count_total();
     longint total = 0;

@@ -121,16 +121,17 @@
     if (!found) fail($sformatf("two_bin: no record of pixel %0d in frame %0d", pixel, frame));
   endtask
 
-  // Accepted events equal counts plus LOSS, read from the block, for every pixel. Events
-  // of a half that an abort cleared were never counted and are taken out.
+  // Accepted events equal delivered counts plus LOSS as the host read it, for every pixel.
+  // Only the events of scans read with an error are left out.
   task automatic check_pixel_totals();
     bit [31:0] loss;
     for (int pixel = 0; pixel < Cfg.Pixels; pixel++) begin
       read_loss(pixel, loss);
-      if (sb.accepted_pixel[pixel] != sb.counted[pixel] + longint'(loss) + sb.voided[pixel])
-        fail($sformatf("pixel %0d: accepted %0d, counts %0d + LOSS %0d + cleared by an abort %0d",
-                       pixel, sb.accepted_pixel[pixel], sb.counted[pixel], loss,
-                       sb.voided[pixel]));
+      if (sb.accepted_pixel[pixel] !=
+          sb.counted[pixel] + sb.loss_read_sum[pixel] + sb.excluded[pixel])
+        fail($sformatf("pixel %0d: accepted %0d, counts %0d + LOSS %0d over every read + in words read with an error %0d",
+                       pixel, sb.accepted_pixel[pixel], sb.counted[pixel],
+                       sb.loss_read_sum[pixel], sb.excluded[pixel]));
     end
   endtask
 
@@ -200,11 +201,11 @@
     localparam int unsigned StopShot = 5;
     // Events are held off around the expected edge so its exact cycle is not judged
     localparam int unsigned Guard = 16;
-    // The drain waits four quiet cycles behind the ingress and accumulator pipelines and
-    // the clear of one half takes at most the 2,048 cycles of the power-up clear of both
-    // (Interface specification, Clock and reset; Frame sequencer, Halves and drain, Abort)
+    // The drain waits four quiet cycles behind the ingress and accumulator pipelines, and
+    // half 0 is emptied by a scan started stopped, 2,571 cycles at most on an idle port with
+    // the wait for the scan slot (Accumulator, Stopped scan; Frame sequencer, Abort)
     localparam int unsigned DrainCycles = 64;
-    localparam int unsigned ClearCycles = 2048;
+    localparam int unsigned ClearCycles = 2571;
     longint unsigned last_marker;
     longint unsigned idle_at = 0;
     longint unsigned irq_at = 0;
@@ -234,7 +235,6 @@
     while (cycle + 1 < last_marker + Timeout - Guard) @(negedge clk);
     spad.stream = StreamOff;
     while (cycle < last_marker + Timeout) @(negedge clk);
-    sb.frame_aborted(PhaseCoarse);
     sb.frames.timeout_abort();
     while (cycle + 1 < last_marker + Timeout + Guard) @(negedge clk);
     spad.stream = StreamUniform;
@@ -314,7 +314,8 @@
     check_record_count();
     read_loss(ClipPixel, loss);
     $display("FIGURE clip_fine pixel %0d accepted %0d counts %0d LOSS %0d clipped coarse %0d fine %0d dropped %0d",
-             ClipPixel, sb.accepted_pixel[ClipPixel], sb.counted[ClipPixel], loss,
+             ClipPixel, sb.accepted_pixel[ClipPixel], sb.counted[ClipPixel],
+             sb.loss_read_sum[ClipPixel],
              sb.half_clips[0][ClipPixel], sb.half_clips[1][ClipPixel], sb.drops[ClipPixel]);
     if (sb.half_clips[1][ClipPixel] <= (longint'(1) << 20))
       fail($sformatf("fine phase clipped %0d increments, the test needs more than 2^20",

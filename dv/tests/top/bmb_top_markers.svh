@@ -165,16 +165,6 @@
     skip_markers(frame, from, to, rest);
   endtask
 
-  // Events of a half that is cleared or whose scan was stopped never reach a count, so they
-  // leave invariant 1 as an abort's do. Call it once the stopped scan has wound down, because
-  // a pixel that still completes its scan is checked as usual.
-  task automatic void_pending(int half);
-    foreach (sb.pending[half][pixel]) begin
-      sb.voided[pixel] += sb.pending[half][pixel];
-      sb.pending[half][pixel] = 0;
-    end
-  endtask
-
   // Results
 
   // Records of one frame as the estimator put them out, with the degraded flag that both
@@ -330,7 +320,6 @@
     skip_after_records(1, 60, 85);
     check_shot(PhaseFine, 1, "gap skipped");
     wait_marker_index(1, 100);
-    void_pending(0);
 
     // Frame 2 leaves its fine phase at index T + C, across the wrap: frame 3 starts there
     skip_markers(2, 90, 168);
@@ -346,19 +335,16 @@
     wait_marker_index(4, 64);
     check_shot(PhaseGap, 4, "gap after one coarse shot");
     wait_marker_index(4, 79);
-    void_pending(1);
 
     // Frame 5 leaves its coarse phase into frame 6, which takes no event until half 0 is
     // cleared, so the lanes rest for the first shots
     skip_after_records(5, 40, 109, 1'b1);
-    void_pending(0);
     check_shot(PhaseCoarse, 6, "coarse phase left into the next frame");
     wait_shots(2);
     spad.stream = StreamPhysics;
 
     // Frame 7 leaves its coarse phase beyond index T + C: frame 8 starts there
     skip_after_records(7, 10, 178, 1'b1);
-    void_pending(0);
     check_shot(PhaseCoarse, 8, "coarse phase left beyond index T + C");
     wait_shots(2);
     spad.stream = StreamPhysics;

@@ -377,16 +377,17 @@
       expected_counts[PreloadWord * CountersPerWord + counter] = counts[counter];
     expected = bmb_ref_pkg::ref_peak(Cfg, sb.shadow, expected_counts, 1'b0,
                                      PixelBits'(PreloadPixel));
-    // The scoreboard counts the preload as accepted events of the coarse half
-    sb.pending[0][PreloadPixel] += longint'(counts[0] + counts[1] + counts[2] + counts[3] +
-                                           PreloadClip);
-    sb.accepted_pixel[PreloadPixel] += longint'(counts[0] + counts[1] + counts[2] + counts[3] +
-                                                PreloadClip);
     scene_targets(1.0, 0.6);
     spad.ambient_per_tick[PreloadPixel] = 0.0;
     spad.targets[PreloadPixel].delete();
     start_frames();
     wait_frame_index(0, 3);
+    // The scoreboard counts the preload as accepted events of the coarse half, once the
+    // frame's first marker has settled the half's earlier readouts
+    sb.pending[0][PreloadPixel] += longint'(counts[0] + counts[1] + counts[2] + counts[3] +
+                                           PreloadClip);
+    sb.accepted_pixel[PreloadPixel] += longint'(counts[0] + counts[1] + counts[2] + counts[3] +
+                                                PreloadClip);
     maint_accepted("during a frame");
     wait_frame_index(0, 64 + 16);
     begin
@@ -404,9 +405,9 @@
       read_loss(PreloadPixel, loss);
       $display("FIGURE maint_host preloaded pixel %0d: window valid %b base %0d, LOSS %0d",
                PreloadPixel, expected.win_valid, expected.base[0], loss);
-      if (loss != PreloadClip)
-        fail($sformatf("preload: LOSS[%0d] %0d, the word's clip count was %0d", PreloadPixel,
-                       loss, PreloadClip));
+      if (sb.loss_read_sum[PreloadPixel] != PreloadClip)
+        fail($sformatf("preload: LOSS[%0d] %0d over every read, the word's clip count was %0d",
+                       PreloadPixel, sb.loss_read_sum[PreloadPixel], PreloadClip));
     end
     run_frames(1);
     stop_frames();

@@ -92,7 +92,6 @@
     localparam int unsigned Gap = 16;
     localparam int unsigned Fine = 24;
     localparam int unsigned ReleaseIndex = Coarse + Gap + 12;
-    localparam int unsigned VoidIndex = Coarse + Gap - 2;
     int unsigned stall_frame;
     int unsigned bursts_before;
     longint produced_before;
@@ -132,11 +131,7 @@
 
     // The deadline of frame N at the gap start of N + 1 stops its scan, and the processing
     // deadline at the gap start of N + 2 starts N + 1 with its deadline due, which stops that
-    // scan too. Each stopped half is cleared well within its gap.
-    wait_frame_index(stall_frame + 1, VoidIndex);
-    sb.void_scanned_half(1);
-    wait_frame_index(stall_frame + 2, VoidIndex);
-    sb.void_scanned_half(1);
+    // scan too. Both stopped readouts send what they discard to LOSS.
     wait_frame_index(stall_frame + 2, ReleaseIndex);
     if (axi.ring_bursts != bursts_before)
       fail($sformatf("%0d bursts accepted while AWREADY was low", axi.ring_bursts - bursts_before));

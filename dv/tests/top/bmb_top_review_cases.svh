@@ -141,54 +141,6 @@
       fail($sformatf("%0d of %0d records checked against the model", sb.res_checked, sb.res_count));
   endtask
 
-  // A stopped scan clears the rest of its half unread, so those events leave the invariant,
-  // and the next scan of the half starts again at word 0 of pixel 0
-  task automatic scan_stopped(int half);
-    void_pending(half);
-    for (int pixel = 0; pixel < int'(Cfg.Pixels); pixel++) begin
-      sb.scan_words[half][pixel] = 0;
-      sb.scan_sum[half][pixel] = 0;
-      sb.scan_clip[half][pixel] = 0;
-      sb.scan_clean_clip[half][pixel] = 0;
-      sb.scan_model_clip[half][pixel] = 0;
-      sb.scan_error[half][pixel] = 0;
-    end
-    sb.scan_next_pixel[half] = 0;
-  endtask
-
-  // A stopped scan still reports every pixel it drops, with the clips of its words read clean
-  // (Accumulator, Scan). Such a report has no scanned pixel behind it, so while stop_window
-  // is set we hand the scoreboard the clips that the pixel's counted events give and take
-  // the rest of its events out of the invariant.
-  bit stop_window;
-  int unsigned stopped_reports;
-
-  task automatic watch_stopped_clips(int half);
-    forever begin
-      @(negedge clk);
-      if (stop_window && u_dut.u_tb_chan_mon.clip_valid) begin
-        int pixel = int'(u_dut.u_tb_chan_mon.clip.pixel);
-        if (pixel < int'(Cfg.Pixels) && sb.clip_expected[pixel].size() == 0) begin
-          longint clip = sb.scan_clean_clip[half][pixel];
-          for (int word = int'(sb.scan_words[half][pixel]); word < int'(words_per_pixel(Cfg));
-               word++)
-            clip += sb.model_clip(half, pixel, word);
-          sb.clip_expected[pixel].push_back(clip);
-          sb.voided[pixel] += sb.pending[half][pixel] - clip;
-          sb.pending[half][pixel] = 0;
-          sb.scan_words[half][pixel] = 0;
-          sb.scan_sum[half][pixel] = 0;
-          sb.scan_clip[half][pixel] = 0;
-          sb.scan_clean_clip[half][pixel] = 0;
-          sb.scan_model_clip[half][pixel] = 0;
-          sb.scan_error[half][pixel] = 0;
-          for (int index = 0; index < 256; index++) sb.counter_hits[half][pixel][index] = 0;
-          stopped_reports++;
-        end
-      end
-    end
-  endtask
-
   // AWREADY low from a quarter into frame 0's estimation until frame 2's fine phase. Frame 0's
   // run gets its deadline at frame 1's gap start, and at frame 2's gap start frame 1's fine
   // job is due as well, so it starts with its deadline while frame 2's peak search also needs
@@ -216,15 +168,7 @@
     axi.aw_ready_pct = 0;
     $display("AWREADY low from cycle %0d, %0d records of frame 0 out", cycle, sb.frame_records[0]);
 
-    fork
-      watch_stopped_clips(1);
-    join_none
     for (int frame = 1; frame <= 2; frame++) begin
-      wait_frame_index(frame, CoarseShots);
-      stop_window = 1'b1;
-      wait_frame_index(frame, CoarseShots + GapShots - 1);
-      stop_window = 1'b0;
-      scan_stopped(1);
       wait_frame_index(frame, CoarseShots + GapShots + 2);
       reg_read("TURNAROUND", turnaround[frame]);
       $display("FIGURE turnaround_late frame %0d gap: TURNAROUND %0d cycles (target %0d)", frame,
@@ -247,10 +191,10 @@
     reg_read("RING_DROP_AGE", age);
     dropped = full + fifo + age;
     expected = (sb.frames.done_frames.size() + sb.frames.aborted_frames.size()) * Cfg.Pixels;
-    $display("FIGURE turnaround_late: records of frame 0 with cause deadline %0d, of frame 1 %0d, DEADLINE_MISSES %0d, ring %0d dropped %0d (full %0d fifo %0d age %0d) of %0d, clip reports of pixels dropped by a stopped scan %0d",
+    $display("FIGURE turnaround_late: records of frame 0 with cause deadline %0d, of frame 1 %0d, DEADLINE_MISSES %0d, ring %0d dropped %0d (full %0d fifo %0d age %0d) of %0d, loss reports of stopped readouts %0d",
              sb.deadline_records.exists(0) ? sb.deadline_records[0] : 0,
              sb.deadline_records.exists(1) ? sb.deadline_records[1] : 0, misses, sb.ring_records,
-             dropped, full, fifo, age, expected, stopped_reports);
+             dropped, full, fifo, age, expected, sb.stopped_reports);
 
     // The case is reached only if frame 1's job ran with its deadline due
     if (!sb.cause_records.exists(1) || sb.cause_records[1][CauseDeadline] != Cfg.Pixels)

@@ -388,6 +388,10 @@ module tb_accum
   bit     scan_backpressure = 0;
   bit     scan_stop_sent = 0;
   bit     scan_stopped = 0;
+  // Hold scan_ready low once the stop is due, so that a word waits at the output
+  bit     scan_hold_at_stop = 0;
+  int     scan_stop_at = 0;
+  int     stops_with_word_waiting = 0;
   int     clip_pixel_q          [$];
   longint clip_sum_q            [$];
 
@@ -463,6 +467,27 @@ module tb_accum
       scan_bad_run = 0;
       scan_clip_sum = 0;
     end
+  endfunction
+
+  // At a stop, the pixel in progress is reported with the clip counts of its clean words handed
+  // out so far plus counters and clip count of its clean words not handed out, and every
+  // later pixel with counters and clip counts of all its clean words. Words the scan reads
+  // with an uncorrectable or address error add nothing.
+  function automatic void expect_loss_reports();
+    int first_pixel = scan_words / Words;
+    int first_word = scan_words % Words;
+    for (int pixel = first_pixel; pixel < Pixels; pixel++) begin
+      longint sum = (pixel == first_pixel) ? scan_clip_sum : 0;
+      for (int word = (pixel == first_pixel) ? first_word : 0; word < Words; word++) begin
+        accum_sb::word_t value = sb.get(scan_half, pixel, word);
+        if (sb.is_scan_bad(scan_half, pixel, word)) continue;
+        foreach (value.count[c]) sum += value.count[c];
+        sum += value.clip;
+      end
+      clip_pixel_q.push_back(pixel);
+      clip_sum_q.push_back(sum);
+    end
+    scan_clip_sum = 0;
   endfunction
 
   function automatic void check_clip(clip_rpt_t report);
@@ -543,7 +568,11 @@ module tb_accum
 
       if (scan_valid && scan_stopped) fail("scan word delivered after stop");
       if (scan_valid && scan_ready) check_scan_word(scan);
-      if (scan_cmd.stop && scan_checking) scan_stopped = 1;
+      if (scan_cmd.stop && scan_checking && !scan_stopped) begin
+        scan_stopped = 1;
+        if (dut.u_scan.out_valid_q) stops_with_word_waiting++;
+        expect_loss_reports();
+      end
       if (clip_valid) check_clip(clip);
       if (ecc_valid) ecc_log.push_back(ecc);
       if (maint_valid && maint_ready) begin
@@ -579,7 +608,8 @@ module tb_accum
         inc_valid[lane] <= lane_queue[lane].size() != 0;
         inc[lane] <= (lane_queue[lane].size() != 0) ? lane_queue[lane][0] : '0;
       end
-      scan_ready <= scan_backpressure ? ($urandom % 2 == 0) : 1'b1;
+      if (scan_hold_at_stop && scan_words >= scan_stop_at) scan_ready <= 1'b0;
+      else scan_ready <= scan_backpressure ? ($urandom % 2 == 0) : 1'b1;
     end
   end
 
@@ -669,8 +699,10 @@ module tb_accum
     end
   endtask
 
-  // Scan a half and check every word; stop_after >= 0 stops after that many words
-  task automatic run_scan(bit half, bit backpressure, int stop_after, output int cycles);
+  // Scan a half and check every word and report; stop_after >= 0 stops after that many words,
+  // and start_stopped empties the half as after an abort
+  task automatic run_scan(bit half, bit backpressure, int stop_after, output int cycles,
+                          input bit start_stopped = 1'b0);
     scan_half = half;
     scan_words = 0;
     scan_bad_run = 0;
@@ -679,7 +711,9 @@ module tb_accum
     scan_stop_sent = 0;
     scan_checking = 1;
     scan_backpressure = backpressure;
-    scan_cmd <= '{start: 1'b1, half: half, stop: 1'b0};
+    scan_stop_at = stop_after;
+    scan_cmd <= '{start: 1'b1, half: half, stop: start_stopped};
+    scan_stop_sent = start_stopped;
     @(posedge clk);
     scan_cmd <= '0;
     cycles = 1;
@@ -701,14 +735,16 @@ module tb_accum
     scan_cmd <= '0;
     wait_cycles(4);
     scan_backpressure = 0;
-    if (stop_after < 0 && scan_words != Pixels * Words) begin
+    scan_hold_at_stop = 0;
+    if (start_stopped && scan_words != 0) fail("a scan started stopped delivered words");
+    if (stop_after < 0 && !start_stopped && scan_words != Pixels * Words) begin
       fail($sformatf("scan delivered %0d words, expected %0d", scan_words, Pixels * Words));
     end
     if (clip_pixel_q.size() != 0) fail($sformatf("%0d clip reports missing", clip_pixel_q.size()));
     clip_pixel_q.delete();
     clip_sum_q.delete();
     // Whatever a stopped scan did not deliver it still cleared
-    if (stop_after >= 0) sb.clear_half(half, Pixels, Words);
+    if (stop_after >= 0 || start_stopped) sb.clear_half(half, Pixels, Words);
     scan_checking = 0;
     scan_stopped  = 0;
   endtask
@@ -1057,6 +1093,7 @@ module tb_accum
   task automatic test_scan_stop();
     int first_error = errors;
     int scan_cycles;
+    int empty_cycles;
     int delivered;
     stream_half = 0;
     run_stream(StreamRandom, 3000);
@@ -1064,8 +1101,15 @@ module tb_accum
     run_scan(0, 1, 3 * Words + 5, scan_cycles);
     delivered = scan_words;
     run_scan(0, 0, -1, scan_cycles);
+
+    // The same traffic emptied by a scan started stopped, as after an abort
+    run_stream(StreamRandom, 3000);
+    drain_halves(2'b11);
+    run_scan(0, 0, -1, empty_cycles, 1'b1);
+    run_scan(0, 0, -1, scan_cycles);
     report("scan stop", first_error, $sformatf(
-           "%0d words delivered before the stop, half cleared", delivered));
+           "%0d words delivered before the stop, then a half emptied in %0d cycles, loss reports exact",
+           delivered, empty_cycles));
   endtask
 
   task automatic test_clear_engine();
@@ -2157,6 +2201,7 @@ module tb_accum
       test_maint_clear();
       test_maint_scan();
       test_stop_clip();
+      test_empty_phases();
     end
     finish_run();
   end

@@ -74,8 +74,8 @@ top-level test on the gate-level netlist (see Known issues).
 - Recovery that loses a pixel, never the frame: ECC errors mark their pixel invalid,
   watchdogs on the peak search and the fine estimator give up only the pixel in progress,
   and every pixel of an aborted frame gets a record with cause sequence.
-- Per-pixel 24-bit loss counters, so accepted events equal histogram counts plus counted
-  losses for every pixel.
+- Per-pixel 24-bit loss counters, cleared by their read, so accepted events equal histogram
+  counts plus counted losses for every pixel.
 - A 16-deep interrupt queue with threshold, overflow, error and self-test classes, an error
   log read through a snapshot, and ECC injection on the histogram banks and the table.
 - A host-started self-test that injects single-bit, double-bit, address, corrupt-entry and
@@ -198,10 +198,17 @@ decision (see the fine estimator's Testbench files section). The range must stil
   counted, so the per-pixel invariant holds (675,991 of 900,000 dropped in
   `make test-top-throughput`, 675,096 and 675,992 in the small and wide builds). Lifting it
   would need a private one-read-one-write copy per lane, four times the SRAM.
-- A histogram readout cut short by a deadline or an abort sends no clip reports, so `LOSS`
-  leaves out the clips of the words the stopped scan dropped (Interface document, Events;
-  design review R30). The pixel's record of that frame has cause deadline or sequence. No
-  test checks the clips of a stopped readout.
+- A histogram readout cut short by a deadline or an abort, and a half emptied after an abort,
+  add the counters and clip counts of the clean words they drop to `LOSS` (Interface
+  document, Events). `make test-accum` checks these loss reports exactly. The top-level
+  scoreboard still expects no loss report from a stopped readout and takes the events of a
+  stopped or aborted half out of the invariant a second time, so the top-level tests that stop
+  a scan or abort a frame fail against it until it follows the Interface document. In
+  `make test-top-turnaround_late` and `make test-top-awready_late` accepted events equal
+  counts plus `LOSS` (47,172 and 66,270). In `make test-top-abort` and
+  `make test-top-abort_phases` the scoreboard's counts fall short by 34 and 22 events, which
+  fits the words of the pixel in progress that a stopped search scan had delivered, which the
+  scoreboard does not count. This was not confirmed.
 - `LOSS` is a saturating 24-bit count per pixel that only reset clears. The one-bin stream
   of the throughput target clips about 3.6 million increments a frame, so such a pixel
   saturates in its fifth frame (design review R32). The host must read it often enough.
