@@ -9,7 +9,7 @@ word back to zero behind it. The accumulator knows nothing about modes. A pixel 
 ``words_per_pixel`` words of four counters (64 in the default and wide builds, 32 in the
 small build), and the ingress decides which counter an event goes to.
 
-The unit is split over six files:
+The unit is split over seven files:
 
 .. list-table::
    :header-rows: 1
@@ -30,6 +30,9 @@ The unit is split over six files:
    * - ``rtl/bmb_accum_scan.sv``
      - Scan engine with its two-group buffer, the clip reports and the loss reports of a
        stopped scan
+   * - ``rtl/bmb_accum_empty.sv``
+     - Empty engine: a second scan engine that starts stopped, its share of the banks' scan
+       ports and of the clip output
    * - ``rtl/bmb_accum_clear.sv``
      - Clear engine
 
@@ -356,9 +359,8 @@ build), 272,629,440, which fits the 29 bits of the report, so the sums never sat
 scan checks this bound for its build when it is elaborated.
 
 A pulse on ``scan_cmd_i.start`` together with ``scan_cmd_i.stop`` starts a scan that is
-stopped from the beginning. The sequencer uses it to empty a half that nobody will read, after
-an abort, so every event of that half reaches ``LOSS``. The clear engine is used only after
-reset.
+stopped from the beginning. It reads and clears the whole half and reports every pixel as
+lost. The empty engine (see below) is built from such a scan.
 
 .. list-table::
    :header-rows: 1
@@ -385,18 +387,62 @@ cycles, so a stopped scan ends within two slot periods per group of the half plu
 The scan must only be started on a half that is drained and receives no increments. The bank
 asserts this.
 
+Empty engine
+------------
+
+A half that nobody will read, after an abort or a frame that ended straight out of its
+coarse phase, must still send its events to ``LOSS``. So after the power-up clear the
+sequencer sets ``clear_cmd_i.empty`` on every clear command, and the accumulator hands such
+a command to the empty engine (``bmb_accum_empty``) instead of the clear engine. The empty
+engine is a second scan engine that is started stopped on each half of the command in turn,
+half 0 first. It reads and clears every word and sends one loss report per pixel, with the
+counters and clip counts of its clean words (see `Scan`_ for the adder tree).
+
+The empty engine and the scan share each bank's scan port. The scan goes first, and a bank
+grant goes to the empty engine only in a cycle in which the scan does not request that bank.
+A bank returns a read three cycles after its grant, so the engine keeps a three-stage record
+per bank of whose read it granted and routes each return by it. The scan requests a bank
+only while its two-group buffer has room, so behind a slow consumer (the fine estimator,
+say) the empty engine gets nearly every slot. The read block ahead of the scan slot is
+raised while either engine is active.
+
+The two engines share ``clip_valid_o`` as well. A report of the scan goes out at once, and a
+report of the empty engine that meets one waits in a one-report hold until the next free
+cycle. Each engine reports a pixel at most every eighth cycle, so the hold is always free
+in time, and the engine asserts this.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 20 25
+
+   * - Empty of random traffic, default build
+     - Cycles
+     - Make target
+   * - One half on an idle port
+     - 2,571
+     - ``make test-accum``
+   * - One half while the other half is scanned with backpressure
+     - 2,820
+     - ``make test-accum``
+   * - Both halves in one command
+     - 5,141
+     - ``make test-accum``
+
+``clear_busy_o`` is high from the cycle after the command until the last half is empty and
+its last report has been sent.
+
 Clear engine
 ------------
 
-The clear engine writes zero words without reading them, so it is used only after reset,
-before any event has been accepted. A pulse on ``clear_cmd_i.start`` clears the halves set in
-``clear_cmd_i.halves``. Each bank
-steps through every row of those halves on its own and writes a zero word under its valid
-code, one row per cycle when the port is free of write-backs and reads. An idle block clears
-one half in 1,025 cycles and both in 2,049 cycles in the default build (``make
-test-accum``). ``clear_busy_o`` is high until every bank is done. Starting a clear also clears
+The clear engine writes zero words without reading them, so it runs only for the power-up
+clear, before any event has been accepted (``clear_cmd_i.empty`` low). A pulse on
+``clear_cmd_i.start`` clears the halves set in ``clear_cmd_i.halves``. Each bank steps
+through every row of those halves on its own and writes a zero word under its valid code, one
+row per cycle when the port is free of write-backs and reads. An idle block clears one half
+in 1,025 cycles and both in 2,049 cycles in the default build (``make test-accum``).
+``clear_busy_o`` is high until every bank is done. Starting a clear or an empty also clears
 the error bits of those halves. As with the scan, the sequencer never lets increments into a
-half while it is being cleared.
+half while it is being cleared or emptied.
 
 Maintenance port
 ----------------
@@ -574,6 +620,11 @@ build (last row of the table).
        words (they add nothing), a stop at the first word, and a half started stopped with one
        pixel of 64 words at their largest counters and clip counts. Every loss report exact,
        with the wind-down times
+   * - empty engine
+     - Random traffic in both halves, then half 0 emptied on an idle port, half 0 emptied
+       while half 1 is scanned with backpressure, and both halves emptied by one command.
+       Every loss report against the testbench's record of the increments, and both halves
+       scanned back as zero
    * - whole phases
      - 450,000 cycles of two events into half 0 while half 1 is scanned: random traffic with
        one scan, random traffic with scans back to back, the retroreflector with scans back

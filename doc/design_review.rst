@@ -301,12 +301,17 @@ current design. A row whose test does not exist yet says so.
        Under a slow interconnect a fine job can start with its deadline due and be stopped at
        once.
      - critical
-     - Not fixed in the RTL. The Interface document (Events) lists a readout cut short by a
-       deadline or an abort beside the ECC exception: that pixel's record of the frame has
-       cause deadline or sequence, and ``LOSS`` leaves out the clips of the words the stopped
-       scan dropped. The known-issues list carries it.
-     - ``make test-top-turnaround_late`` and ``make test-top-awready_late`` take the events of
-       a stopped readout out of the invariant. No test checks the clips of a stopped readout.
+     - Fixed. A stopped scan sums the counters and clip counts of the clean words it drops in
+       an adder tree and sends one loss report per pixel, and the pixel in progress starts
+       from the clip sum of its delivered words. A half that an abort leaves unread is
+       emptied by a second scan engine that starts stopped (:doc:`accumulator`, Stopped scan
+       and Empty engine). The Interface document (Events) states the rule without exception
+       apart from ECC.
+     - ``make test-accum`` (stopped scan, empty phases and empty engine, every loss report
+       against the testbench's record of the increments). ``make test-top-turnaround_late``,
+       ``make test-top-awready_late``, ``make test-top-abort``, ``make test-top-abort_phases``
+       and ``make test-top-abort_close`` check for every pixel that accepted events equal
+       delivered counts plus ``LOSS``
    * - R31
      - After a processing deadline the gap can hold two jobs for the scan engine, a fine job
        whose scan is stopped at once and the peak search of the frame that just ended. A
@@ -324,13 +329,9 @@ current design. A row whose test does not exist yet says so.
        stream of the throughput target clips about 3.6 million increments a frame, so a pixel
        saturates in its fifth frame and later losses go uncounted.
      - minor
-     - ``LOSS`` is cleared by its read (access RC). The counter is read and cleared in one
-       cycle, and an update of the pixel in that cycle is added to zero and kept, so the sum
-       over reads is exact while the host reads each pixel once a frame. Saturation remains
-       for a host that does not read.
-     - ``make formal FORMAL_NAMES=loss_read`` (reported amounts equal returned values plus
-       count, by induction at the small build) and the loss counters' concurrent assertions
-       in every simulation. No test runs five frames of full-length saturation
+     - None in the RTL. The Ingress document states the saturation, and the known-issues list
+       carries it. The host must read ``LOSS`` often enough and keep its own differences.
+     - No test runs five frames of full-length saturation
 
 The same review worked these cases through and found no fault in them: the maintenance
 slot's guard phases and its 24-cycle bound from take to answer, GO to DONE within 26 cycles,

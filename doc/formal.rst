@@ -15,7 +15,7 @@ need, and Verilator checks them in every simulation. In a ``.ci/run`` on eight c
 bank's (45 s), its lemmas (25 s) and the ring writer's (21 s) the longest, and the bank's
 word proof (``bank_word``) in 8 s. An earlier ``make formal NPROC=2`` of the eight proofs
 of that time took 554 s on a loaded machine. ``FORMAL_TASKS`` limits the solver processes
-of each proof (``sby -j``), where by default every task of a proof starts at once. The ``loss_read`` proof was run alone (see `Loss counter read`_).
+of each proof (``sby -j``), where by default every task of a proof starts at once.
 
 Queues
 ------
@@ -144,70 +144,6 @@ because a fault check is not a proof of the product.
      - FAIL at step 19 by bounded model checking to depth 24, on the LOST property
        (``!full_drop_q || lost``) and on LOST against its second model. The induction step
        fails as well.
-
-Loss counter read
------------------
-
-The loss counters (``bmb_loss_counters``, :doc:`ingress`) are proved in
-``dv/formal/loss_read`` at the small build (``CfgSmall``, 32 pixels of 24 bits). The
-harness tracks one pixel, chosen by the solver and held for the whole trace. It adds up
-the amounts reported for that pixel at the counters' ports (1 per drop report, ``count``
-of a loss report), delays them by the two register stages in front of the counter, and
-subtracts every value that a read with ``read_clear_i`` returned for the pixel. The
-property is that this balance equals the pixel's counter, which is the statement that the
-amounts reported equal the sum of the values the reads returned plus the current count.
-The check stops once an update would take the counter past ``2^24 - 1``, because a
-saturated counter no longer holds the sum. Two more properties are checked: a clear with no
-update of the pixel in its cycle leaves zero, and ``read_count_o`` shows the counter of the
-pixel it names, or zero for a pixel outside the build.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 18 42 10 14
-
-   * - Proof
-     - Module, sizes
-     - Properties
-     - Mode
-     - Run time
-   * - ``loss_read``
-     - ``bmb_loss_counters``, small build
-     - reported amounts equal returned values plus count until saturation, a lone clear
-       leaves zero, read value of the named pixel
-     - induction, depth 2
-     - 62 s
-
-The run time is the wall time of ``make formal FORMAL_NAMES=loss_read NPROC=2`` with a
-top-level simulator build running beside it. Every input is free in every cycle, reads and
-clears of any pixel included, except that reset is low in the first cycle and a drop names
-a pixel of the build, which the lanes guarantee because only accepted events are dropped.
-The induction invariants tie the delayed amounts to the report register and the update
-slots (``slot_valid``, ``slot_pixel`` and ``slot_amount``) and state that the slots name
-distinct pixels of the build.
-
-The harness keeps the difference of the two sums in one 32-bit register instead of the two
-sums. The statement is the same modulo ``2^32``, and the solver then needs no reasoning
-across two adders. With two 48-bit sums, yices ran for ten minutes at this size without an
-answer. The same property with two 64-bit sums per pixel is written as concurrent SVA at
-the end of ``bmb_loss_counters`` and runs in every simulation. Whether the register unit
-sends exactly one clear per ``LOSS`` read is not part of this proof. It is checked by the
-concurrent assertions of ``bmb_regs`` and ``bmb_tcspc`` in simulation.
-
-The faults below are deliberate test bugs, applied to a copy of ``rtl/`` outside the
-repository. With depth 2 the base case is too short to reach a report in the update slots,
-so the proof of each copy ends UNKNOWN (induction step fails), which fails ``make formal``.
-A bounded run of depth 6 on the same copy finds the trace.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 40
-
-   * - Fault
-     - Result
-   * - a slot of the cleared pixel adds to the old count instead of zero
-     - FAIL, balance and lone clear, step 5
-   * - the clear is applied after the slots, so it wipes an update of the same cycle
-     - FAIL, balance, step 4
 
 Ring writer
 -----------

@@ -25,8 +25,7 @@ The unit is split into four files:
    * - ``bmb_window_table``
      - Window table in flops, four read ports
    * - ``bmb_loss_counters``
-     - Per-pixel loss counters with three update ports and a register port that reads
-       and clears
+     - Per-pixel loss counters with three update ports and a register read port
 
 Stages and marker timing
 ------------------------
@@ -265,78 +264,20 @@ old phase is already included in ``busy_o``.
 Loss counters
 -------------
 
-There is one 24-bit counter per pixel in flops (``bmb_loss_counters``, instance
-``u_ingress.u_loss_counters`` of ``bmb_tcspc``). Each counter saturates at ``2^24 - 1`` and is
+There is one 24-bit counter per pixel in flops. Each counter saturates at ``2^24 - 1`` and is
 reset to zero. Every cycle the counters take two drop reports (one per lane, each adding 1)
-and one loss report from the accumulator (``clip_valid_i``, adding ``clip_i.count``, 29 bits).
-The register unit reads a counter and clears it through a port of its own.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 24 54
-
-   * - ``bmb_loss_counters``
-     - ``bmb_ingress``
-     - Meaning
-   * - ``drop_valid_i``, ``drop_pixel_i``
-     - (from the lanes)
-     - one drop report per lane, each adding 1
-   * - ``clip_valid_i``, ``clip_i``
-     - ``clip_valid_i``, ``clip_i``
-     - loss report of the accumulator, adding ``clip_i.count`` to ``clip_i.pixel``
-   * - ``read_pixel_i``
-     - ``loss_rd_pixel_i``
-     - pixel of the register read
-   * - ``read_clear_i``
-     - ``loss_rd_clear_i``
-     - clear strobe of the register read, one cycle per read
-   * - ``read_count_o``
-     - ``loss_rd_count_o``
-     - counter of ``read_pixel_i`` in the same cycle, combinational from the counter flops
+and one clip report from the accumulator (``clip_valid_i``, adding ``clip_i.count``, 28 bits).
 
 The reports are registered first. Reports that name the same pixel are then folded into
-one update, so a loss report and two drops on one pixel become a single addition of
-``count + 2``. The up to three updates, now for distinct pixels, are registered again in
-the update slots (``slot_valid``, ``slot_pixel`` and ``slot_amount``, one entry per slot) and
-applied in one read-modify-write stage. An update of ``2^24`` or more saturates directly, so
-the adder is only 25 bits wide. A report on the ports in cycle ``n`` sits in the slots in
-cycle ``n + 2``, is applied there and shows in the counter from cycle ``n + 3`` (a drop in
-stage 7, counted from the event's cycle on the lane ports).
+one update, so a clip report and two drops on one pixel become a single addition of
+``count + 2``. The up to three updates, now for distinct pixels, are registered again and
+applied in one read-modify-write stage. An update of ``2^24`` or more saturates directly,
+so the adder is only 25 bits wide. A report changes its counter three cycles after it reaches
+the unit (a drop in stage 7, counted from the event's cycle on the port).
 
-A read with ``read_clear_i`` in cycle ``c`` returns the counter as it stands in cycle ``c``
-and clears it at the end of that cycle. In the read-modify-write stage the cleared pixel's
-current value is replaced by zero, so an update slot of that pixel in cycle ``c`` (a report
-that was on the ports in cycle ``c - 2``) writes its own amount into the counter, and
-nothing reported is lost between two reads. Because the three slots name distinct pixels,
-at most one of them meets the clear. A pixel at or above ``Cfg.Pixels`` reads as zero and
-its strobe is ignored.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Cycle ``c`` of the clear
-     - Value returned
-     - Counter in cycle ``c + 1``
-   * - no update of the pixel
-     - ``v``
-     - 0
-   * - an update slot of the pixel with amount ``a``
-     - ``v``
-     - ``a``, or ``2^24 - 1`` when ``a`` is that large
-   * - updates of other pixels only
-     - ``v``
-     - 0
-
-For example, pixel 9 holds 12 in cycle 100, a drop of pixel 9 was reported in cycle 98 and
-the register unit clears pixel 9 in cycle 100. The read returns 12, and the counter holds 1
-from cycle 101 on. The register unit sends the strobe in the wait state of a ``LOSS`` read
-(:doc:`registers`, Per-pixel tables).
-
-The path from the register unit's decoded index through the counter multiplexer into
-``PRDATA`` is a flop-to-flop path across two units. The read is not registered inside the
-counters, because a registered value would miss the updates of the cycle in which it is
-cleared, unless the read took a second wait state.
+``loss_rd_pixel_i`` selects a counter and ``loss_rd_count_o`` returns it one cycle later. A
+pixel at or above ``Cfg.Pixels`` reads as zero. A read in the cycle of an update returns
+the value before it.
 
 Assertions
 ----------
@@ -346,7 +287,4 @@ outcome strobes are one-hot per lane, that a drop is always an accepted event, t
 request stays stable, that the per-half occupancy never exceeds the lane's 10 entries and
 never underflows, that every valid request is covered by ``busy_o``, that the three loss
 updates of a cycle name distinct pixels and never decrease a counter, and that a jump never
-reports lost shots. For every pixel the loss counters keep the sum of the amounts reported
-at their ports and the sum of the values that clearing reads returned, and check that the
-first equals the second plus the counter until the counter saturates (the property of the
-``loss_read`` proof in :doc:`formal`), and that a clear with no update leaves zero.
+reports lost shots.

@@ -164,33 +164,24 @@ events of one cycle on the same counter both count, and their order is free.
 An accepted event can still be lost inside the block when a lane's queue is full. Such a
 loss is counted in ``DROPPED`` and in the pixel's ``LOSS`` counter, and raises the
 ``LANE_DROP`` event. Increments that a saturated counter cannot hold are also added to the
-pixel's ``LOSS`` counter, once per frame and half, when the histogram is read out. So for
-every pixel, accepted events equal delivered histogram counts plus ``LOSS``, where
-``LOSS`` is summed over its reads (see below). The limit is stated under `Bank conflicts`_.
+pixel's ``LOSS`` counter, once per frame and half, when the histogram is read out. The limit
+is stated under `Bank conflicts`_.
 
-A readout cut short by a processing deadline or an abort still reads and clears its whole
-half. Every word it reads but does not deliver adds
-its four counters and its clip count to its pixel's ``LOSS``. For the pixel in progress at
-the stop, the words delivered before the stop count as delivered and the rest add their
-counters, and the clip counts of all its clean words are added as usual. A frame aborted in
-its coarse phase empties its half in the same way, by a read and clear, so its accepted
-events reach ``LOSS`` and are not wiped by a plain clear. The clear engine's plain zero
-write is used only after reset, when no event has been accepted yet.
+Every word of a half is read out, or discarded, exactly once before the half takes events
+again. A word that a readout cut short by a deadline or an abort does not deliver, and every
+word of a half that an abort or a frame ended out of its coarse phase leaves unread, adds its
+four counters and its clip count to its pixel's ``LOSS``. So for every pixel, accepted
+events equal the delivered histogram counts plus ``LOSS``. For example, a fine bin of the
+default build that took 8,998 events holds 4,095 of them and has clipped 4,903. When the
+estimation is cut before that word is delivered, the word adds 8,998 to ``LOSS``. When the
+word was delivered before the cut, only its 4,903 clipped increments are added.
 
 ``LOSS`` counts only trusted values. A histogram word that is found uncorrectable, or with
 an address error, while an increment is applied starts again from zero, counters and clip
 count, before the increment is added. A word that the readout finds with such an error is
-read out with its counters as read, but neither its counters nor its clip count are added to
-``LOSS``. So a pixel's ``LOSS`` holds its drops, the clips of words read clean and the
-counters of clean words a stopped readout discarded, and an uncorrectable word adds nothing
-to it. Such a pixel's record is flagged with cause ECC, and the invariant above holds only
-with that word left out. This is the one exception.
-
-A read of ``LOSS[p]`` returns the count and clears it in the same cycle. A drop or a loss
-report of pixel ``p`` that is applied in the cycle of the clear is counted in the new value,
-so nothing is lost between two reads. A host that reads every pixel's ``LOSS`` once a frame
-therefore never sees it saturate. Without reads the counter saturates at ``2^24 - 1``, and a
-saturated read means that the sum over reads is no longer exact.
+read out with its counters as read, but its clip count is not added to ``LOSS``, and a
+discarded word with such an error adds nothing. Such a pixel's record is flagged with cause
+ECC, and the rule above holds for it only with that word left out.
 
 Shot markers
 ------------
@@ -206,13 +197,6 @@ For each good marker the block computes ``d = (seq - previous good seq) mod 2^16
   ``SHOTS_LOST``, the frame is marked degraded and the ``SEQ_GAP`` event is raised;
 * ``d = 0`` or ``d > SEQ_LIMIT`` (a backward jump or a forward jump beyond the limit) aborts
   the running frame.
-
-After an abort, the next frame starts at the first good marker after every half of the
-aborted frame has been emptied by a read and clear (see Events). On an idle scan engine that
-takes about 2,600 cycles. The empty shares the scan engine with the fine estimation of the
-previous frame and waits for an estimation scan that is under way, so the next frame can
-start as late as the end of that estimation. Markers in between start nothing, and events
-are rejected (``REJ_PHASE``).
 
 The first good marker after reset has nothing to compare with and counts as normal.
 
@@ -437,8 +421,8 @@ Register map
 ------------
 
 Every register is 32 bits wide at a word-aligned byte offset on the APB slave. Access: RW
-read/write, RO read-only, RC read-only and cleared by the read, W1C write one to clear.
-"Idle" means the register can only be written while ``STATUS.IDLE`` is high, and "ring off" means only while
+read/write, RO read-only, W1C write one to clear. "Idle" means the register can only be
+written while ``STATUS.IDLE`` is high, and "ring off" means only while
 ``RING_CTRL.ENABLE`` is low. A write takes effect in the cycle after its access phase ("next
 cycle" in the last column), and the column also says what the write starts. Fields are
 given as bits, name and reset value. Bits outside the listed fields read as zero and are
@@ -793,8 +777,8 @@ are described in :doc:`registers`.
      - next cycle
    * - 0x1000 + 4p
      - ``LOSS[p]``
-     - RC, one wait state
-     - [23:0] loss counter of pixel p, cleared by the read (0)
+     - RO, one wait state
+     - [23:0] loss counter of pixel p (0)
      - not writable
    * - 0x1400 + 8p
      - ``WINDOW[p]`` word 0
@@ -1027,13 +1011,12 @@ Where requests meet
    * - Accumulation and scan on one bank
      - Accumulation goes first, but the scan gets at least one slot in every 16 cycles of
        each bank. The scan reads only a drained half, so it always sees final counts.
-   * - Accumulation into a half that is being cleared
-     - Cannot happen: events for that half are rejected (``REJ_PHASE``) until the clear
-       ends.
+   * - Accumulation into a half that is being cleared or emptied
+     - Cannot happen: events for that half are rejected (``REJ_PHASE``) until the clear or
+       empty ends.
    * - APB read of a per-pixel table against a hardware update of the same entry
      - The read returns the value before or after the update, never a mix. For ``LOSS``
-       two drop reports and a loss report in one cycle all count, and an update applied in
-       the cycle of a read's clear is kept in the new value.
+       two drop reports and a clip report in one cycle all count.
    * - Interrupt push and pop in one cycle
      - Both happen, also on a full queue.
    * - Event on a source whose ``EVENT_STATUS`` bit is cleared in the same cycle

@@ -43,8 +43,7 @@ flops, and so is ``irq_o``, so none of them depends on a port of the block in th
 cycle.
 A value that only becomes known in the access phase, such as a table answer, is registered
 first, and the transfer ends in the cycle after it. A read returns the value the register
-had in the setup phase, except a ``LOSS`` read, which returns the counter as it stands in its
-wait state (see `Per-pixel tables`_).
+had in the setup phase.
 
 Bus behaviour
 -------------
@@ -63,14 +62,10 @@ The others take wait states, as listed below, where ``t`` is the cycle of the se
    * - Read or write of any register not named below
      - 0
      -
-   * - Read of ``LOSS``
+   * - Read of ``LOSS`` or ``CONTEXT``
      - 1
-     - The decoded pixel index goes to the ingress in the wait state, and the counter is
-       registered and cleared there.
-   * - Read of ``CONTEXT``
-     - 1
-     - The pixel index goes to the fine estimator from the setup phase on, and the entry
-       arrives one cycle later.
+     - The pixel index goes to the ingress or the fine estimator from the setup phase on,
+       and the entry arrives one cycle later.
    * - Write of an idle-only register (``RW idle`` in the map), and a write of
        ``MAINT_CTRL`` with GO and WRITE set
      - 1
@@ -105,10 +100,9 @@ wait state more than in the table above, so a ``LOSS`` read or an idle-only writ
 The same holds for a transfer whose access phase is cut by a reset.
 
 A write takes effect in the cycle after its access phase. So a read that directly follows a
-write sees the new value. Reads have no side effects, with four exceptions: a read of
+write sees the new value. Reads have no side effects, with three exceptions: a read of
 ``IRQ_VECTOR`` pops the interrupt queue, a read of ``ERRLOG_KIND`` takes the error log
-snapshot, a read of ``LG`` word 0 replaces the result store's table snapshot, and a read of
-``LOSS[p]`` clears that counter.
+snapshot, and a read of ``LG`` word 0 replaces the result store's table snapshot.
 ``PPROT`` is ignored, and so are address bits 1:0. Bits outside the fields of the map are
 ignored on writes and read as zero.
 
@@ -418,19 +412,7 @@ Per-pixel tables
 
 ``LOSS`` and ``WINDOW`` read the ingress tables of :doc:`ingress`, and ``CONTEXT`` reads the
 fine estimator's context table (:doc:`fine`). A table read returns the entry before or after
-a hardware update of the same cycle, never a mix.
-
-A ``LOSS[p]`` read is the only way the host clears a loss counter. In the read's wait state
-(the first access cycle) the unit sends the pixel index it decoded in the setup phase and a
-one-cycle clear strobe (``loss_rd_clear_o``) to the ingress, registers the counter in
-``PRDATA`` and ends the transfer in the next cycle. The counters clear the pixel in that
-same cycle, and a drop or loss update of the pixel in that cycle is added to zero, so it
-is kept for the next read. For example, with ``LOSS[5]`` at 40 and a drop of pixel 5
-applied in the wait state, the read returns 40 and the counter holds 1 afterwards. The
-strobe is sent exactly once per transfer, because it is tied to the wait state and not to
-the setup phase. A setup phase without an access phase, an unmapped index (``PSLVERR``) and
-a write to ``LOSS`` never clear a counter. A ``LOSS`` read whose setup phase fell in reset
-sends its strobe in its second wait state, as its first is used to decode the address. ``OFFSET`` and ``WALK`` are the fine
+a hardware update of the same cycle, never a mix. ``OFFSET`` and ``WALK`` are the fine
 estimator's calibration tables, held here as flops and passed on in ``ctrl_t``.
 
 ``MAX_AGE`` holds a 14-bit maximum record age per pixel, also as flops (reset value 16,383),

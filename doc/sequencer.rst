@@ -3,8 +3,8 @@ Frame sequencer
 
 The sequencer (``bmb_seq``) turns the stream of shot markers into frames. It places every
 marker in its frame by sequence number, tells the ingress which phase the events of that
-shot belong to, and hands each histogram half to the peak search or the fine estimator when
-the phase that wrote it is over, or has it emptied when nobody will read it. It also keeps the deadlines of both
+shot belong to, and hands each histogram half to the peak search, the fine estimator or the
+clear engine when the phase that wrote it is over. It also keeps the deadlines of both
 consumers, recovers from sequence jumps, and runs the block's timestamp.
 
 Frame timeline
@@ -46,7 +46,7 @@ after the marker, which is when it checks the events that arrived with that mark
    * - ``scan_busy_i`` falls
      - The scanned half is free again, because the scan writes zero behind every word.
    * - ``clear_busy_i`` falls
-     - Only after the power-up clear. Both halves are free and ``cleared`` is set.
+     - The cleared halves are free. The first fall after reset sets ``cleared``.
    * - ``peak_busy_i`` falls
      - The turnaround count of that gap is published.
    * - ``fine_busy_i`` falls
@@ -96,29 +96,26 @@ small job: when the phase that wrote a half ends, the job raises ``drain_o`` for
 and waits until ``ingress_busy_i`` and ``accum_busy_i`` of that half have been low for four
 cycles in a row. An event checked against the old phase can still be between the ingress
 check and its busy flag for one or two cycles, so one quiet cycle is not enough. Then the
-job starts the scan and its consumer in the same cycle. ``drain_o`` stays high until that
-start.
+job starts the scan and its consumer in the same cycle, or the clear engine when nobody will
+read the half. ``drain_o`` stays high until that start.
 
-When nobody will read the half, for example after an abort, the job empties it instead. It
-starts the scan with ``scan_cmd_o.start`` and ``scan_cmd_o.stop`` both set, and no consumer.
-Such a scan delivers nothing but reads and clears the whole half, and the accumulator sends
-the counters and clip counts of its clean words to ``LOSS`` (:doc:`accumulator`, Stopped
-scan). So the events of an emptied half are counted as lost rather than wiped. The clear
-engine, which only writes zeros, is used for the power-up clear alone.
+After the power-up clear every clear command is sent with ``clear_cmd_o.empty`` set. The
+accumulator then empties the halves instead of only writing zeros. It reads every word and
+sends the counters and clip counts of the clean ones to ``LOSS`` (:doc:`accumulator`, Empty
+engine), so the events of a half that nobody reads are counted as lost rather than wiped.
 
 A half is free when it has no job and no scan or clear is running on it. ``phase_o.accept``
 is high only in the coarse and fine phases and only while the phase's half is free. Events
-that arrive while it is low are rejected and counted as outside a phase, so events for a half
-that is being emptied are rejected (``REJ_PHASE``) until its scan ends.
+that arrive while it is low are rejected and counted as outside a phase.
 
 There is one scan engine, and scans run one at a time. A job takes it once its half is
 drained and its consumer is free, and only when both jobs are ready in the same cycle does
 the older one go first. A job whose consumer is still busy does not hold the engine. For
 example, at a gap start the fine job of the previous frame may still wait for a late run of
 the fine estimator, and the peak job of the new gap then takes the engine as soon as half 0
-is drained. A job that empties its half has no consumer and takes the engine when no search
-or estimation job takes it in the same cycle, half 0 before half 1. It never stops a scan
-that is running, so an estimation of the previous frame that is under way keeps its scan.
+is drained. The clear engine is separate and can run on one half while the other is
+scanned, never on a half that is being scanned. An empty shares the banks' scan ports with
+the scan, which goes first, so an estimation that is under way does not hold it back.
 
 A fine job can still take the engine first at a gap start, when the estimator becomes free
 before half 0 is drained. Its deadline is then already due (see `Processing deadline`_) and
@@ -155,9 +152,7 @@ The run's processing deadline passes when the frames would otherwise have to wai
 
 * a deadline request is held while the run goes on, which means the next fine job is
   pending and its own deadline is due (or the tail deadline has come);
-* the abort queue is full, so no frame can start;
-* a half waits to be emptied while the run's scan, not yet stopped by a deadline, holds the
-  scan engine, so no frame can start either (see `Abort`_).
+* the abort queue is full, so no frame can start.
 
 From the cycle after either holds, and for as long as it holds while the run is busy, the
 sequencer raises ``fine_late_o``. The estimator then marks the rest of the run's records
@@ -178,8 +173,7 @@ end.
 A marker can skip more than one boundary. Skipping the gap starts the peak search late and
 cuts it at once. A frame that ends straight out of its gap has no fine data, so its search
 is cut and nothing is estimated. A frame that ends straight out of its coarse phase has no
-search either, and half 0 is emptied by a stopped scan (see `Abort`_) before the next frame
-accepts events. If a marker lands
+search either, and half 0 is cleared before the next frame accepts events. If a marker lands
 at or beyond index ``T + C``, it would fall outside the next frame's coarse phase. The old
 grid is then given up, and the next frame starts at this marker with ``s0 = seq``.
 
@@ -213,43 +207,21 @@ and ``evt_frame_abort_o`` or ``evt_marker_timeout_o`` pulses.
    * - Aborted in
      - Recovery
    * - coarse
-     - Half 0 is drained and emptied by a stopped scan.
+     - Half 0 is drained and cleared.
    * - gap or fine
-     - A search still waiting for the scan is dropped and half 0 is drained and emptied by
-       a stopped scan. A running search gets its deadline. If its scan is still reading
-       half 0, the scan is stopped and reads and clears the rest of half 0, which then needs
-       nothing more. No miss is counted.
+     - A search still waiting for the scan is dropped and half 0 is drained and cleared.
+       A running search gets its deadline. If its scan is still reading half 0, the scan
+       is stopped and half 0 is cleared once the scan has wound down. No miss is counted.
    * - fine
-     - In addition, half 1 is drained and emptied by a stopped scan.
+     - In addition, half 1 is drained and cleared.
 
-A frame that ends straight out of its coarse phase has its half 0 emptied the same way.
-Emptying a half takes the abort decision and the start register (one cycle each), a drain of
-at least four quiet cycles and a stopped scan of the whole half, whose start may wait up to
-three cycles for the scan slot. With the scan engine idle, a half is free again about 2,600
-cycles after the abort (table below).
-
-When the scan of the previous frame's estimation is still running, the empty waits for it.
-The run then turns late (`Processing deadline`_), so its records no longer wait for the
-result store and the scan goes on at the estimator's own pace (a pixel takes about 300 to 700
-cycles, :doc:`fine`). So even behind a stalled interconnect the empty starts once the
-estimation has read its half, and the next frame can start at the first marker after that.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 55 20 25
-
-   * - Scan that empties a half, idle port, 128 pixels of 64 words (default and wide builds)
-     - Cycles
-     - Make target
-   * - Started stopped, from the start to ``scan_busy_i`` falling, in each of the 16 slot
-       phases (wide build) and in two cases of the default build
-     - 2,569 to 2,572
-     - ``make test-accum``
-
-The next frame starts at the first marker after every half has been emptied, if the block is
-enabled. An estimation of the previous frame that is already under way continues. Its
-deadline is the gap start of the next frame. If none follows, it ends on its own. A marker
-that arrives while no frame runs has its ``jump`` flag ignored and can start a frame.
+A clear after the power-up clear empties its half as described under `Halves and drain`_.
+On an idle port a half that an abort in the coarse phase leaves is free again at most 2,600
+cycles after the drain (2,571 measured, :doc:`accumulator`, Empty engine). Beside a running
+scan the empty takes longer. The next frame starts at the first marker after all
+these clears have finished, if the block is enabled. An estimation of the previous frame that is already under way continues.
+Its deadline is the gap start of the next frame. If none follows, it ends on its own. A
+marker that arrives while no frame runs has its ``jump`` flag ignored and can start a frame.
 
 Records of an aborted frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -351,14 +323,13 @@ The sequencer relies on these rules, and its assertions check them in simulation
 
 * ``scan_busy_i``, ``clear_busy_i``, ``peak_busy_i`` and ``fine_busy_i`` rise in the cycle
   after their start pulse and stay high until the work is done;
-* a scan stopped by ``scan_cmd_o.stop``, or started with it, keeps clearing its half, and
-  ``scan_busy_i`` falls only when the whole half is zero;
+* a scan stopped by ``scan_cmd_o.stop`` keeps clearing its half, and ``scan_busy_i`` falls
+  only when the whole half is zero;
 * ``clear_busy_i`` falls only when every half named in ``clear_cmd_o.halves`` is zero.
 
 The sequencer itself never starts a scan or a clear while the engine is busy, never starts
-the peak search and the fine estimator in the same cycle, never clears a half that is
-being scanned, starts the clear engine only before ``cleared`` is set, and lets no event into a
-half that is being emptied.
+the peak search and the fine estimator in the same cycle, and never clears a half that is
+being scanned.
 
 Structure
 ---------
@@ -382,7 +353,7 @@ registers that drive every command and event output. The rest is in the submodul
      - Frozen frame bounds and the index and phase of a marker, inside ``bmb_seq_frame``
    * - ``bmb_seq_jobs``
      - The job of each half and the launch of the peak search, the fine estimator, the
-       sequence records, the scan that empties a half and the power-up clear
+       sequence records and the clear engine
    * - ``bmb_seq_halves``
      - Drain counters of both halves and the scan and clear trackers
    * - ``bmb_seq_tracker``
@@ -396,6 +367,6 @@ registers that drive every command and event output. The rest is in the submodul
 Limitations
 -----------
 
-If half 0 still waits to be emptied at a gap start, or half 1 still has an unstarted job at a
-frame end, that frame gets no peak search or no estimation. This needs a scan that outlasts a
-whole phase and is not expected with the specified phase lengths.
+If half 0 still has a clear waiting at a gap start, or half 1 still has an unstarted job at
+a frame end, that frame gets no peak search or no estimation. This needs a clear or a scan
+that outlasts a whole phase and is not expected with the specified phase lengths.

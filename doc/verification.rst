@@ -206,26 +206,18 @@ Accepted events equal counts plus losses
    the sum of the delivered counts and clip counts plus the events dropped for that pixel
    and half. In a test that allows no loss the drops must be zero, and more counts than
    accepted events always fail. Each clip report must equal the clip counts of the words
-   just scanned. A readout stopped by a deadline or an abort delivers part of its half at
-   most and sends a loss report for each pixel it did not deliver in full. When the half
-   takes events again (at the frame's first marker for half 0 and at the fine start for
-   half 1) and at the end of the test, the events such readouts left undelivered, less the
-   counters delivered for the pixel in progress at the stop, are balanced against those
-   reports. At the end the two must be equal for every pixel (in a test that allows drops
-   the rest counts as drops), and ``ACCEPTED``, ``DROPPED`` and every ``REJ_*`` counter
-   must equal the testbench's counts.
-
-   ``LOSS`` is cleared by its read, so the testbench sums every read it makes. A monitor in
-   ``bmb_tb_top.sv`` takes every completed APB read of ``LOSS`` from the pins, whichever
-   task issued it (register tests, reset tests and the end-of-test reads included), so no
-   read is missed or counted twice. A read that returns ``2^24 - 1`` fails, because the sum
-   is then no longer exact. At the end of every test, for every pixel, that sum must equal
-   the pixel's loss reports plus its drops, and the accepted events must equal the
-   delivered counts plus that sum. Only the events of a scan flagged with an uncorrectable
-   or address error are left out, which :doc:`interface` (Events) allows. Nothing is taken
-   out for a stopped readout or an abort. A drop is a lost event. An increment that a
-   saturated counter cannot hold is a clip, which ``LOSS`` counts too, and the figures
-   report the two apart.
+   just scanned. A readout stopped by a deadline or an abort, and an empty after an abort,
+   send loss reports for the pixels they did not deliver in full. When the half takes
+   events again and at the end of the test, the events those readouts left undelivered
+   (less the counters delivered for the pixel in progress) are balanced against their
+   reports. At the end every pixel's ``LOSS`` counter must equal its clip and loss reports
+   plus its drops, and ``ACCEPTED``, ``DROPPED`` and every ``REJ_*`` counter must equal the
+   testbench's counts. Every test then checks the invariant as the host sees it: for every
+   pixel the accepted events equal the delivered counts plus the pixel's ``LOSS`` register,
+   and only the events of a scan flagged with an uncorrectable or address error are left
+   out. A monitor in ``bmb_tb_top.sv`` also checks that no ``LOSS`` read returns less than
+   the read before it. A drop is a lost event. An increment that a saturated counter cannot hold
+   is a clip, which ``LOSS`` counts too, and the figures report the two apart.
 
    The ECC campaigns (``test-top-inject_single``, ``test-top-inject_double``,
    ``test-top-inject_address_<n>``, ``test-top-ecc_mid_search`` and their small and wide
@@ -392,11 +384,8 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        zero from the snapshot of the empty log), 68 PSLVERR cases with the unchanged value
        read back, both sides of every write limit, ``MAX_AGE`` and ``MAINT_ADDR`` written in
        a frame and read back, the self-test refused while enabled or in a frame, a storm, the full queue and LOST, a
-       vector 0 to 3 cycles before a pop on a full queue. Then one frame of 16, 16 and 4
-       shots with the one-bin stream on pixel 5 for 8 coarse shots, and ``LOSS[5]`` read, written
-       and read again on the idle block
-     - :doc:`registers`; ``LOSS[5]`` returns the clips the model gives, the write is
-       refused with PSLVERR and the next read returns 0 (:doc:`interface`, Register map)
+       vector 0 to 3 cycles before a pop on a full queue
+     - :doc:`registers`
    * - ``test-top-small-registers``, ``test-top-wide-registers``
      - The same in the small and the wide build. ``BUILD`` and the reset value of
        ``FINE_SCALE`` come from the model's rule of :doc:`registers` (Build values), so
@@ -434,13 +423,10 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        ``RING_DROP_FULL`` or ``RING_DROP_FIFO``, RING_OVERFLOW set
    * - ``test-top-abort``
      - A backward jump in the coarse phase, a forward jump beyond ``SEQ_LIMIT`` in the gap
-       with the search running, a backward jump in the fine phase; after each, markers pause
-       until every record of the finished frames is out and then for 12,000 cycles, because
-       the scan engine empties the aborted halves only after a running estimation scan;
-       ``STATUS`` phase
-       and frame against the tracker, invariants 2 and 3 on every frame that was not
-       aborted, invariant 1 on every pixel with the aborted halves' events in ``LOSS``, one
-       record with cause sequence per pixel of each aborted frame
+       with the search running, a backward jump in the fine phase; markers pause for
+       12,000 cycles after each so the clears end before the next frame; ``STATUS`` phase
+       and frame against the tracker, invariants 1 to 3 on every frame that was not
+       aborted, one record with cause sequence per pixel of each aborted frame
      - :doc:`sequencer` (Abort)
    * - ``test-top-marker_timeout``
      - ``MARKER_TIMEOUT`` of 2,000 cycles, markers stop after coarse shot 5 of the first
@@ -450,9 +436,9 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        frames with every checker, and one record with cause sequence for every pixel of the
        timed-out frame. Events are held off 16 cycles either side of the timeout, so its
        exact cycle is not judged.
-     - ``STATUS.IDLE`` at most 4,635 cycles after the last marker: the timeout, the empty
-       of half 0 by a scan started stopped (at most 2,571 cycles on an idle port) and 64
-       cycles for the drain and the read (:doc:`sequencer`, Abort)
+     - ``STATUS.IDLE`` at most 4,664 cycles after the last marker: the timeout, the empty
+       of half 0 (at most 2,600 cycles) and 64 cycles for the drain and the read
+       (:doc:`sequencer`, Abort)
    * - ``test-top-watchdog``
      - ``WATCHDOG`` of 4 cycles from coarse shot 60 to the fine start, so the peak search
        gives up pixels at the edges of its scan, and 300 cycles otherwise, so the
@@ -462,10 +448,8 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        watchdog, every other record against the model, one record per pixel and frame
        (:doc:`interface`, Aborted frames and watchdogs)
    * - ``test-top-abort_close``
-     - Three frames aborted by backward jumps at coarse shot 2, then one ordinary frame.
-       After each abort the markers pause until every record of the finished frames is out
-       and then for 3,000 cycles, because the next frame starts only once the aborted half
-       has been emptied, which waits for the running estimation scan
+     - Three frames aborted by backward jumps at coarse shot 2, 3,000 cycles apart, while
+       the estimation of the frame before them still runs, then one ordinary frame
      - one record with cause sequence per pixel of each aborted frame, records in the
        ring in the order in which their frames ended or were aborted, the abort queue
        holding at least two frames at once (:doc:`sequencer`, Records of an aborted frame)
@@ -719,23 +703,6 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        before GO and those accepted by DONE and the clip count between the clips those
        give; no event dropped in either stream; per pixel, accepted events equal counts plus
        ``LOSS``
-   * - ``test-top-loss_read``
-     - One frame of 64, 16 and 24 shots with the one-bank stream for four coarse shots while
-       ``LOSS[9]`` is read back to back. Then six frames of 64, 16 and 1,216 shots of the
-       one-bin stream (pixel 9, tick 4,321, both lanes every cycle), which clip about 2.9
-       million increments a frame, so ``LOSS[9]`` would saturate in the sixth frame without
-       reads. Every pixel's ``LOSS`` is read in the middle of each fine phase, and
-       ``LOSS[9]`` is read back to back for 1,500 cycles from each gap start and each frame
-       end, where pixel 9's loss reports of the two scans come, the start moved by one cycle
-       a frame. ``+LOSS_READ_FINE=<shots>`` shortens the fine phases for a trial run, which
-       then fails the saturation check
-     - :doc:`interface` (Events, Where requests meet): drops of pixel 9 during the reads, more
-       than ``2^24 - 1`` increments clipped in the six frames, no read saturated, the sum
-       of ``LOSS[9]`` over its reads equal to its clips and drops by the model, every clean
-       word's clip count as the model gives it, and for every pixel accepted events equal
-       to delivered counts plus ``LOSS`` over every read. The cover points
-       ``cover_loss_clear_drop`` and ``cover_loss_clear_report`` show a clear meeting a drop
-       and a loss report of its pixel
    * - ``test-top-inject_single``
      - Frames of 64, 16 and 24 shots. One bit flipped through the macro model in each of the
        39 positions of each of the three columns, one flip per pixel, in the coarse half of
@@ -1032,7 +999,7 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
      - ``irq_o`` high 2,005 cycles and ``STATUS.IDLE`` 3,038 cycles after the last marker,
        ``EVENT_STATUS`` 0x1000 and one MARKER_TIMEOUT vector, 128 records with cause
        sequence for the timed-out frame
-     - at most 4,112
+     - at most 4,664
    * - ``test-top-clip_fine``
      - pixel 9: 2,844,000 accepted, 8,190 counts, ``LOSS`` 2,835,810, of which 139,905
        clipped in the coarse phase and 2,695,905 in the fine phase, no drop
@@ -1651,23 +1618,7 @@ its stimulus, the expected and the seen result and the section that decides it. 
 still runs and prints its figures and its failure, but does not fail the run. A listed test
 that passes prints a note that it should be taken off the list.
 
-No test is listed in ``TB_TOP_KNOWN_FAIL`` at present. With the abort recovery that empties
-an aborted half by a scan started stopped, the next frame starts only after the previous
-frame's estimation scan (:doc:`interface`, Shot markers). ``test-top-abort_close`` therefore
-can no longer have two aborted frames queued at once, and its check of that fails.
-``test-top-abort_queue_full`` and ``test-top-stale_aborted`` still abort frames one shot
-into their coarse phase while the frame before is estimated and expect the next frame at
-the first marker after a short pause, so their frame tracker and the block disagree and
-they fail until they wait as ``test-top-abort`` does. A design assertion of the loss
-counters (the check of a clear with no update in its cycle) stopped ``test-top-abort``,
-``test-top-abort_close``, ``test-top-abort_phases``, ``test-top-stale_aborted``,
-``test-top-marker_timeout``, ``test-top-turnaround_late`` and ``test-top-awready_late``
-before their end checks. The check itself was at fault and has been corrected, and these
-tests have not been run since.
-``test-top-loss_read`` has not been run to its end: its six saturating frames are about 8.7
-million cycles, above the two minutes of CPU a new test should cost.
-
-Three tests were written from the design review of this
+No test is listed at present. Three tests were written from the design review of this
 release before the fixes they check and failed on the design of that time:
 ``test-top-axi_wfirst`` (the ring writer offered W only after the AW handshake, so a slave
 that waits for WVALID before AWREADY deadlocked it), ``test-top-maint_write_busy`` (a
@@ -1709,7 +1660,7 @@ the result store before its processing deadline (:doc:`result_store` gives about
 that those dropped at the record queue are the run's last ones. It prints
 ``DEADLINE_MISSES`` without judging it. The testbench does not see the clear of a stopped
 readout itself, only its loss reports, so those are balanced when the half takes events
-again and not per report.
+again and not one by one.
 
 The marker tests leave two outcomes open. :doc:`sequencer` (Lost markers) gives the shots
 lost at a frame end from index ``T`` on to the new frame, but after a re-grid the new frame

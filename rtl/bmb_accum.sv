@@ -138,6 +138,7 @@ module bmb_accum
   // Port schedule
   logic [SlotBits-1:0] slot_phase_q;
   logic                scan_active;
+  logic                port_active;
   logic                scan_launch;
   logic                maint_guard;
 
@@ -215,7 +216,7 @@ module bmb_accum
     assign push_row = lane_row;
     assign push_inc = lane_inc;
     assign maint_req[bank] = (maint_state_q == MaintIssue) && (maint_q.bank == BankBits'(bank));
-    assign read_block = (scan_active && (slot_phase_q == BlockPhase))
+    assign read_block = (port_active && (slot_phase_q == BlockPhase))
         || (maint_req[bank] && (slot_phase_q == MaintBlockPhase));
     assign inject_enable[bank] = inject_i.arm && !inject_used_q && inject_row_ok
         && (inject_i.bank == BankBits'(bank));
@@ -288,6 +289,20 @@ module bmb_accum
   logic                                    error_clear_half;
   logic [PixelIdxBits-1:0]                 error_clear_pixel;
 
+  // Readout scan, empty engine and power-up clear. The scan ports of the banks are shared by
+  // the readout scan and the empty engine.
+  logic      [Banks-1:0]               readout_req;
+  logic      [Banks-1:0]               readout_write;
+  logic      [Banks-1:0][ RowBits-1:0] readout_row;
+  logic      [Banks-1:0]               readout_tag;
+  logic      [Banks-1:0]               readout_grant;
+  logic      [Banks-1:0]               readout_ret_valid;
+  logic                                readout_clip_valid;
+  clip_rpt_t                           readout_clip;
+  clear_cmd_t                          clear_zero_cmd;
+  logic                                clear_zero_busy;
+  logic                                empty_busy;
+
   bmb_accum_scan #(
       .Cfg        (Cfg),
       .scan_word_t(scan_word_t),
@@ -300,12 +315,12 @@ module bmb_accum
       .busy_o             (scan_busy_o),
       .active_o           (scan_active),
       .launch_i           (scan_launch),
-      .req_o              (scan_req),
-      .write_o            (scan_write),
-      .row_o              (scan_row),
-      .tag_o              (scan_tag),
-      .grant_i            (scan_grant),
-      .ret_valid_i        (scan_ret_valid),
+      .req_o              (readout_req),
+      .write_o            (readout_write),
+      .row_o              (readout_row),
+      .tag_o              (readout_tag),
+      .grant_i            (readout_grant),
+      .ret_valid_i        (readout_ret_valid),
       .ret_tag_i          (scan_ret_tag),
       .ret_data_i         (scan_ret_data),
       .ret_error_i        (scan_ret_error),
@@ -316,21 +331,62 @@ module bmb_accum
       .scan_valid_o       (scan_valid_o),
       .scan_o             (scan_o),
       .scan_ready_i       (scan_ready_i),
-      .clip_valid_o       (clip_valid_o),
-      .clip_o             (clip_o)
+      .clip_valid_o       (readout_clip_valid),
+      .clip_o             (readout_clip)
   );
+
+  bmb_accum_empty #(
+      .Cfg        (Cfg),
+      .scan_word_t(scan_word_t),
+      .clip_rpt_t (clip_rpt_t),
+      .SlotPeriod (SlotPeriod)
+  ) u_empty (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cmd_i            (clear_cmd_i),
+      .busy_o           (empty_busy),
+      .launch_i         (scan_launch),
+      .scan_active_i    (scan_active),
+      .scan_req_i       (readout_req),
+      .scan_write_i     (readout_write),
+      .scan_row_i       (readout_row),
+      .scan_tag_i       (readout_tag),
+      .scan_grant_o     (readout_grant),
+      .scan_ret_valid_o (readout_ret_valid),
+      .scan_clip_valid_i(readout_clip_valid),
+      .scan_clip_i      (readout_clip),
+      .active_o         (port_active),
+      .req_o            (scan_req),
+      .write_o          (scan_write),
+      .row_o            (scan_row),
+      .tag_o            (scan_tag),
+      .grant_i          (scan_grant),
+      .ret_valid_i      (scan_ret_valid),
+      .ret_tag_i        (scan_ret_tag),
+      .ret_data_i       (scan_ret_data),
+      .ret_error_i      (scan_ret_error),
+      .clip_valid_o     (clip_valid_o),
+      .clip_o           (clip_o)
+  );
+
+  always_comb begin
+    clear_zero_cmd = clear_cmd_i;
+    clear_zero_cmd.start = clear_cmd_i.start && !clear_cmd_i.empty;
+  end
 
   bmb_accum_clear #(
       .Cfg(Cfg)
   ) u_clear (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .cmd_i  (clear_cmd_i),
-      .busy_o (clear_busy_o),
+      .cmd_i  (clear_zero_cmd),
+      .busy_o (clear_zero_busy),
       .req_o  (clear_req),
       .row_o  (clear_row),
       .grant_i(clear_grant)
   );
+
+  assign clear_busy_o = clear_zero_busy || empty_busy;
 
   // Maintenance, one request at a time
   maint_rsp_t maint_rsp_q;

@@ -44,7 +44,6 @@ module bmb_ingress
     input  logic          [PixelBits-1:0]                reg_win_pixel_i,
     output win_entry_t                                   reg_win_o,
     input  logic          [PixelBits-1:0]                loss_rd_pixel_i,
-    input  logic                                         loss_rd_clear_i,
     output logic          [ LossBits-1:0]                loss_rd_count_o,
     output ingress_stat_t                                stat_o,
     output logic                                         evt_lane_parity_o,
@@ -248,7 +247,6 @@ module bmb_ingress
       .clip_valid_i(clip_valid_i),
       .clip_i      (clip_i),
       .read_pixel_i(loss_rd_pixel_i),
-      .read_clear_i(loss_rd_clear_i),
       .read_count_o(loss_rd_count_o)
   );
 

@@ -1,8 +1,6 @@
-// Per-pixel loss counters in flops. Every cycle we take one drop report per lane and one loss
+// Per-pixel loss counters in flops. Every cycle we take one drop report per lane and one clip
 // report, fold reports that name the same pixel into one update, and apply up to three
-// updates to distinct pixels in a single read-modify-write stage. Counters saturate. The
-// register read port returns a counter and, with its clear strobe, empties it in the same
-// cycle, so an update of that pixel in the cycle is added to zero and kept.
+// updates to distinct pixels in a single read-modify-write stage. Counters saturate.
 module bmb_loss_counters
   import bmb_pkg::*;
 #(
@@ -16,7 +14,6 @@ module bmb_loss_counters
     input  logic                                     clip_valid_i,
     input  clip_rpt_t                                clip_i,
     input  logic      [PixelBits-1:0]                read_pixel_i,
-    input  logic                                     read_clear_i,
     output logic      [ LossBits-1:0]                read_count_o
 );
 
@@ -96,29 +93,16 @@ module bmb_loss_counters
     end
   end
 
-  // Register read port
-  logic [ LossBits-1:0] count_q    [Cfg.Pixels];
-  logic                 read_valid;
-  logic                 read_clear;
-  logic [IndexBits-1:0] read_index;
-
-  assign read_valid   = {1'b0, read_pixel_i} < PixelLimit;
-  assign read_clear   = read_clear_i && read_valid;
-  assign read_index   = read_pixel_i[IndexBits-1:0];
-  assign read_count_o = read_valid ? count_q[read_index] : '0;
-
   // Read-modify-write
-  logic [Slots-1:0] slot_cleared;
+  logic [LossBits-1:0] count_q[Cfg.Pixels];
   logic [Slots-1:0][LossBits-1:0] slot_current;
   logic [Slots-1:0][LossBits:0] slot_sum;
   logic [Slots-1:0][LossBits-1:0] slot_next;
 
-  // A slot of the pixel being cleared adds to zero, so its amount stays in the counter.
-  // An amount at or above the counter range saturates without going through the adder.
+  // An amount at or above the counter range saturates without going through the adder
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
-      slot_cleared[slot] = read_clear && (slot_pixel[slot] == read_pixel_i);
-      slot_current[slot] = slot_cleared[slot] ? '0 : count_q[slot_pixel[slot][IndexBits-1:0]];
+      slot_current[slot] = count_q[slot_pixel[slot][IndexBits-1:0]];
       slot_sum[slot] = {1'b0, slot_current[slot]} + {1'b0, slot_amount[slot][LossBits-1:0]};
       if ((slot_amount[slot][AmountBits-1:LossBits] != '0) || slot_sum[slot][LossBits]) begin
         slot_next[slot] = LossMax;
@@ -135,15 +119,23 @@ module bmb_loss_counters
       end
     end else begin
       for (int pixel = 0; pixel < Cfg.Pixels; pixel++) begin
-        if (read_clear && (read_index == IndexBits'(pixel))) begin
-          count_q[pixel] <= '0;
-        end
         for (int slot = 0; slot < Slots; slot++) begin
           if (slot_valid[slot] && (slot_pixel[slot] == PixelBits'(pixel))) begin
             count_q[pixel] <= slot_next[slot];
           end
         end
       end
+    end
+  end
+
+  // Register read port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_count_o <= '0;
+    end else if ({1'b0, read_pixel_i} < PixelLimit) begin
+      read_count_o <= count_q[read_pixel_i[IndexBits-1:0]];
+    end else begin
+      read_count_o <= '0;
     end
   end
 
@@ -168,62 +160,6 @@ module bmb_loss_counters
   for (genvar lane = 0; lane < Lanes; lane++) begin : gen_drop_check
     assert property (@(posedge clk_i) disable iff (!rst_ni) drop_valid_i[lane] |->
                      ({1'b0, drop_pixel_i[lane]} < PixelLimit));
-  end
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(read_clear_i));
-
-  // Nothing lost between reads. Per pixel we sum the amounts reported at the ports and the
-  // values its clearing reads returned. A report reaches the counter two cycles after the
-  // port, so the reported sum runs through two delay stages first. Until the counter would
-  // pass its maximum, the reported sum equals the returned sum plus the counter.
-  typedef logic [63:0] total_t;
-
-  for (genvar pixel = 0; pixel < Cfg.Pixels; pixel++) begin : gen_total_check
-    total_t reported;
-    total_t reported_d1;
-    total_t reported_d2;
-    total_t reported_q;
-    total_t returned_q;
-    total_t base;
-    logic   cleared;
-    logic   saturated_q;
-    logic   lone_clear_q;
-
-    always_comb begin
-      reported = '0;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        if (drop_valid_i[lane] && (drop_pixel_i[lane] == PixelBits'(pixel))) begin
-          reported += total_t'(1);
-        end
-      end
-      if (clip_valid_i && (clip_i.pixel == PixelBits'(pixel))) begin
-        reported += total_t'(clip_i.count);
-      end
-    end
-
-    assign cleared = read_clear_i && (read_pixel_i == PixelBits'(pixel));
-    assign base = cleared ? '0 : total_t'(count_q[pixel]);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        reported_d1  <= '0;
-        reported_d2  <= '0;
-        reported_q   <= '0;
-        returned_q   <= '0;
-        saturated_q  <= 1'b0;
-        lone_clear_q <= 1'b0;
-      end else begin
-        reported_d1  <= reported;
-        reported_d2  <= reported_d1;
-        reported_q   <= reported_q + reported_d2;
-        returned_q   <= returned_q + (cleared ? total_t'(read_count_o) : '0);
-        saturated_q  <= saturated_q || (base + reported_d2 > total_t'(LossMax));
-        lone_clear_q <= cleared && (reported_d2 == '0);
-      end
-    end
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     !saturated_q |-> reported_q == returned_q + total_t'(count_q[pixel]));
-    assert property (@(posedge clk_i) disable iff (!rst_ni) lone_clear_q |-> count_q[pixel] == '0);
   end
 `endif
 

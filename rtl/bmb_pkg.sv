@@ -239,8 +239,11 @@ package bmb_pkg;
     logic stop;
   } scan_cmd_t;
 
+  // With empty set the halves are read and their counters go to LOSS, without it (power-up)
+  // they are only written to zero
   typedef struct packed {
     logic start;
+    logic empty;
     logic [1:0] halves;
   } clear_cmd_t;
 

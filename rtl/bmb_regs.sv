@@ -2,8 +2,7 @@
 // status and tables of the other units. Every transfer is decoded in its setup phase, and
 // PRDATA, PREADY and PSLVERR are flops, so nothing passes from a port to a port. Reads that
 // need an answer from another unit (LOSS, CONTEXT, LG word 0) and writes to idle-only
-// registers register their answer or check in the access phase and end a cycle later. A LOSS
-// read clears its counter in that cycle.
+// registers register their answer or check in the access phase and end a cycle later.
 module bmb_regs
   import bmb_pkg::*;
 #(
@@ -41,7 +40,6 @@ module bmb_regs
     output logic          [    PixelBits-1:0] win_pixel_o,
     input  win_entry_t                        win_i,
     output logic          [    PixelBits-1:0] loss_rd_pixel_o,
-    output logic                              loss_rd_clear_o,
     input  logic          [     LossBits-1:0] loss_rd_count_i,
     output logic                              maint_valid_o,
     output maint_req_t                        maint_req_o,
@@ -193,7 +191,6 @@ module bmb_regs
   logic                                            pop_q;
   logic                                            slow_read_q;
   logic                                            slow_wait_q;
-  logic                                            loss_read_q;
   logic                                            ctx_read_q;
   logic                                            ctx_word_q;
   logic                                            lg_read_q;
@@ -211,7 +208,6 @@ module bmb_regs
   logic                                            idle_only;
   target_e                                         target;
   logic                                            lg_read;
-  logic                                            loss_read;
   logic                                            ctx_read;
   data_t                                           status_value;
   logic                                            status_mapped;
@@ -330,8 +326,8 @@ module bmb_regs
 
   assign error = !mapped || (pwrite_i && ((target == WrNone) || !value_ok || (pstrb_i != '1)));
   assign idle_check = pwrite_i && idle_only;
-  assign loss_read = !pwrite_i && mapped && (addr[ApbAddrBits-1:TableSelectLow] == TableLoss);
-  assign slow_read = loss_read || (!pwrite_i && ctx_read);
+  assign slow_read = !pwrite_i && mapped
+      && ((addr[ApbAddrBits-1:TableSelectLow] == TableLoss) || ctx_read);
   assign lg_wait = !pwrite_i && lg_read && !host_lg_answer;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -346,7 +342,6 @@ module bmb_regs
       pop_q        <= 1'b0;
       slow_read_q  <= 1'b0;
       slow_wait_q  <= 1'b0;
-      loss_read_q  <= 1'b0;
       ctx_read_q   <= 1'b0;
       ctx_word_q   <= 1'b0;
       lg_read_q    <= 1'b0;
@@ -364,7 +359,6 @@ module bmb_regs
         pop_q <= !pwrite_i && (addr == AddrIrqVector) && head_valid;
         slow_read_q <= slow_read;
         slow_wait_q <= 1'b0;
-        loss_read_q <= loss_read;
         ctx_read_q <= ctx_read;
         ctx_word_q <= index[0];
         lg_read_q <= !pwrite_i && lg_read;
@@ -379,13 +373,12 @@ module bmb_regs
         pop_q        <= 1'b0;
         slow_read_q  <= 1'b0;
         slow_wait_q  <= 1'b0;
-        loss_read_q  <= 1'b0;
         ctx_read_q   <= 1'b0;
         lg_read_q    <= 1'b0;
         lg_asked_q   <= 1'b0;
         lg_done_q    <= 1'b0;
       end else if (access) begin
-        // LOSS or CONTEXT answer
+        // LOSS or CONTEXT: the entry presented since the setup phase
         if (slow_read_q && !slow_wait_q) begin
           prdata_q    <= ctx_read_q ? ctx_value : data_t'(loss_rd_count_i);
           pready_q    <= 1'b1;
@@ -417,10 +410,7 @@ module bmb_regs
   assign prdata_o = prdata_q;
 
   assign win_pixel_o = paddr_i[TableSelectLow-1:3];
-  // The LOSS strobe comes in the first access cycle, when the transfer can no longer be
-  // withdrawn, and uses the decoded index, so an unmapped index never clears a counter
-  assign loss_rd_pixel_o = index_q[PixelBits-1:0];
-  assign loss_rd_clear_o = access && decoded_q && loss_read_q && !slow_wait_q;
+  assign loss_rd_pixel_o = paddr_i[PixelBits+1:2];
   assign ctx_rd_pixel_o = paddr_i[PixelBits+2:3];
 
   always_comb begin
@@ -672,32 +662,6 @@ module bmb_regs
   // A host write request starts only on an idle block
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_done && (target_q == WrMaint) && maint_idle_only |-> $past(idle));
-
-  // Exactly one LOSS clear per LOSS read, in its wait state, and its value is returned
-  logic  loss_cleared_q;
-  data_t loss_taken_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      loss_cleared_q <= 1'b0;
-      loss_taken_q   <= '0;
-    end else if (done) begin
-      loss_cleared_q <= 1'b0;
-    end else if (loss_rd_clear_o) begin
-      loss_cleared_q <= 1'b1;
-      loss_taken_q   <= data_t'(loss_rd_count_i);
-    end
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) loss_rd_clear_o |-> access
-      && !pwrite_i && !pready_o && (addr[ApbAddrBits-1:TableSelectLow] == TableLoss)
-      && (32'(index) < Cfg.Pixels) && (loss_rd_pixel_o == index[PixelBits-1:0]));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) loss_rd_clear_o |-> !loss_cleared_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done && loss_read_q |-> loss_cleared_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done && !loss_read_q |-> !loss_cleared_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      loss_rd_clear_o |=> pready_o && !pslverr_o && (prdata_o == loss_taken_q));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(loss_rd_clear_o));
 `endif
 
 endmodule

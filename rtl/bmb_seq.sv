@@ -1,9 +1,8 @@
 // Frame sequencer. The marker decision (bmb_seq_frame) places each shot marker in its frame
 // and says when a phase ends, and the half jobs (bmb_seq_jobs) drain each half and hand it to
-// the scan, which feeds the peak search or the fine estimator or empties a half that nobody
-// reads. Here we keep the consumers' deadlines, including the tail deadline after the last
-// frame, queue aborted frames for their sequence records and register every command to the
-// neighbours.
+// the scan (peak search or fine estimator) or to the clear engine. Here we keep the consumers'
+// deadlines, including the tail deadline after the last frame, queue aborted frames for their
+// sequence records and register every command to the neighbours.
 module bmb_seq
   import bmb_pkg::*;
 #(
@@ -114,7 +113,8 @@ module bmb_seq
 
   logic scan_run_q;
   logic scan_half_q;
-  logic scan_empty_q;
+  logic scan_done;
+  logic clear_after_scan_q;
   logic clear_run_q;
   logic [1:0] clear_halves_q;
   logic cleared_q;
@@ -133,8 +133,6 @@ module bmb_seq
   logic fine_job_first;
   frame_info_t abort_head;
   logic [1:0] launch_clear;
-  logic [1:0] launch_empty;
-  logic launch_scan;
 
   // Deadlines and watchdogs
   logic peak_fire;
@@ -150,12 +148,12 @@ module bmb_seq
   logic [TailBits-1:0] tail_count_q;
   logic tail_expired;
 
-  // A frame starts once the power-up clear is done, half 0 is free, no half waits to be
-  // emptied or is being emptied, and the abort queue has room
+  // A frame starts once the power-up clear is done, half 0 is free with no clear waiting and
+  // the abort queue has room
   logic start_ready;
 
   assign start_ready = cleared_q && half_free[HalfCoarse] && !(|(job_q & job_clear_q))
-                     && !clear_run_q && !(scan_run_q && scan_empty_q) && !abort_full;
+                     && !clear_run_q && !abort_full;
 
   bmb_seq_frame #(
       .shot_t       (shot_t),
@@ -200,29 +198,29 @@ module bmb_seq
   bmb_seq_halves #(
       .DrainQuietCycles(DrainQuietCycles)
   ) u_halves (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .job_i         (job_q),
-      .ingress_busy_i(ingress_busy_i),
-      .accum_busy_i  (accum_busy_i),
-      .scan_launch_i (launch_scan),
-      .scan_half_i   (launch_fine || launch_empty[HalfFine]),
-      .scan_empty_i  (|launch_empty),
-      .scan_busy_i   (scan_busy_i),
-      .clear_launch_i(launch_clear),
-      .clear_busy_i  (clear_busy_i),
-      .drained_o     (drained),
-      .free_o        (half_free),
-      .scan_run_o    (scan_run_q),
-      .scan_half_o   (scan_half_q),
-      .scan_empty_o  (scan_empty_q),
-      .clear_run_o   (clear_run_q),
-      .clear_halves_o(clear_halves_q),
-      .cleared_o     (cleared_q)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .job_i             (job_q),
+      .ingress_busy_i    (ingress_busy_i),
+      .accum_busy_i      (accum_busy_i),
+      .scan_launch_i     (launch_peak || launch_fine),
+      .scan_half_i       (launch_fine),
+      .scan_busy_i       (scan_busy_i),
+      .scan_cut_coarse_i (abort_q && (event_phase_q != PhaseCoarse)),
+      .clear_launch_i    (launch_clear),
+      .clear_busy_i      (clear_busy_i),
+      .drained_o         (drained),
+      .free_o            (half_free),
+      .scan_run_o        (scan_run_q),
+      .scan_half_o       (scan_half_q),
+      .scan_done_o       (scan_done),
+      .clear_after_scan_o(clear_after_scan_q),
+      .clear_run_o       (clear_run_q),
+      .clear_halves_o    (clear_halves_q),
+      .cleared_o         (cleared_q)
   );
 
   assign drain_o = job_q;
-  assign launch_scan = launch_peak || launch_fine || (|launch_empty);
 
   // Jobs and launch
   bmb_seq_jobs u_jobs (
@@ -240,10 +238,11 @@ module bmb_seq
       .scan_run_i        (scan_run_q),
       .scan_half_i       (scan_half_q),
       .scan_busy_i       (scan_busy_i),
+      .scan_done_i       (scan_done),
+      .clear_after_scan_i(clear_after_scan_q),
       .clear_run_i       (clear_run_q),
       .clear_busy_i      (clear_busy_i),
       .clear_halves_i    (clear_halves_q),
-      .cleared_i         (cleared_q),
       .peak_run_i        (peak_run_q),
       .peak_busy_i       (peak_busy_i),
       .fine_run_i        (fine_run_q),
@@ -260,7 +259,6 @@ module bmb_seq
       .launch_fine_o     (launch_fine),
       .launch_abort_o    (launch_abort),
       .launch_clear_o    (launch_clear),
-      .launch_empty_o    (launch_empty),
       .abort_run_o       (abort_run_q),
       .job_frame_o       (job_frame)
   );
@@ -366,14 +364,6 @@ module bmb_seq
                    && ((peak_fire && (scan_half_q == HalfCoarse))
                     || (fine_fire && (scan_half_q == HalfFine)));
 
-  // A half that waits to be emptied behind the estimation's scan holds back every frame, as a
-  // full abort queue does, so the run's records must not wait for the result store any more.
-  // A scan already stopped by the run's deadline ends on its own and blocks nothing.
-  logic empty_blocked;
-
-  assign empty_blocked = cleared_q && (|(job_q & job_clear_q)) && scan_run_q && !scan_empty_q
-                       && (scan_half_q == HalfFine) && !fine_fired_q;
-
   // Status counters
   logic [CountBits-1:0] turnaround_q;
   logic [CountBits-1:0] degraded_frames_q;
@@ -436,14 +426,14 @@ module bmb_seq
       fine_late_q <= 1'b0;
       evt_deadline_q <= 1'b0;
     end else begin
-      // A half without a reader is emptied by a scan that starts stopped
-      scan_cmd_q.start <= launch_scan;
-      scan_cmd_q.stop  <= scan_stop || (|launch_empty);
-      if (launch_scan) begin
-        scan_cmd_q.half <= launch_fine || launch_empty[HalfFine];
+      scan_cmd_q.start <= launch_peak || launch_fine;
+      scan_cmd_q.stop  <= scan_stop;
+      if (launch_peak || launch_fine) begin
+        scan_cmd_q.half <= launch_fine;
       end
       clear_cmd_q.start <= |launch_clear;
       if (|launch_clear) begin
+        clear_cmd_q.empty  <= cleared_q;
         clear_cmd_q.halves <= launch_clear;
       end
       peak_start_q <= launch_peak;
@@ -459,8 +449,8 @@ module bmb_seq
       end
       fine_deadline_q <= fine_fire;
       // The run's records become droppable once the frames would otherwise wait for it
-      fine_late_q <= fine_run_late || (fine_run_q && fine_busy_i && (abort_full || empty_blocked));
-      evt_deadline_q <= peak_miss || fine_miss;
+      fine_late_q <= fine_run_late || (fine_run_q && fine_busy_i && abort_full);
+      evt_deadline_q  <= peak_miss || fine_miss;
     end
   end
 
@@ -521,22 +511,11 @@ module bmb_seq
                    clear_cmd_o.start |-> clear_cmd_o.halves != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(peak_start_o && fine_start_o));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   scan_cmd_o.start && !scan_cmd_o.stop |-> scan_cmd_o.half == fine_start_o);
+                   scan_cmd_o.start |-> scan_cmd_o.half == fine_start_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (peak_start_o || (fine_start_o && !fine_frame_o.aborted)) |->
-                   scan_cmd_o.start && !scan_cmd_o.stop);
+                   (peak_start_o || (fine_start_o && !fine_frame_o.aborted)) |-> scan_cmd_o.start);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   fine_start_o && fine_frame_o.aborted |-> !scan_cmd_o.start || scan_cmd_o.stop);
-
-  // The clear engine runs only before the first frame, and no event goes into a half while it
-  // is being emptied
-  logic accept_half;
-
-  assign accept_half = phase_q == PhaseFine;
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_cmd_o.start |-> !cleared_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   scan_run_q && scan_empty_q && accept_q |-> accept_half != scan_half_q);
+                   fine_start_o && fine_frame_o.aborted |-> !scan_cmd_o.start);
 
   // The fine frame stays put while it is estimated
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,7 +1,6 @@
 // Drain, scan and clear state of the two histogram halves for the sequencer. A half with a
 // job counts quiet cycles of its ingress and accumulator, and the scan and clear engines are
-// followed from their start until their busy flags have risen and fallen. A scan started
-// stopped, which empties a half after an abort, is marked so that no frame starts under it.
+// followed from their start until their busy flags have risen and fallen.
 module bmb_seq_halves #(
     parameter int unsigned DrainQuietCycles = 4
 ) (
@@ -12,26 +11,28 @@ module bmb_seq_halves #(
     input  logic [1:0] accum_busy_i,
     input  logic       scan_launch_i,
     input  logic       scan_half_i,
-    input  logic       scan_empty_i,
     input  logic       scan_busy_i,
+    input  logic       scan_cut_coarse_i,
     input  logic [1:0] clear_launch_i,
     input  logic       clear_busy_i,
     output logic [1:0] drained_o,
     output logic [1:0] free_o,
     output logic       scan_run_o,
     output logic       scan_half_o,
-    output logic       scan_empty_o,
+    output logic       scan_done_o,
+    output logic       clear_after_scan_o,
     output logic       clear_run_o,
     output logic [1:0] clear_halves_o,
     output logic       cleared_o
 );
 
   localparam int unsigned QuietBits = $clog2(DrainQuietCycles + 1);
+  localparam logic HalfCoarse = 1'b0;
 
   logic                      scan_run_q;
   logic                      scan_seen_q;
   logic                      scan_half_q;
-  logic                      scan_empty_q;
+  logic                      clear_after_scan_q;
   logic                      clear_run_q;
   logic                      clear_seen_q;
   logic [1:0]                clear_halves_q;
@@ -55,30 +56,30 @@ module bmb_seq_halves #(
                         && !(clear_run_q && clear_halves_q[half]);
   end
 
-  // Scan. A stopped scan reads and clears its whole half, so a half whose scan was cut short
-  // needs no clear afterwards.
-  logic scan_done;
-
-  assign scan_done = scan_run_q && scan_seen_q && !scan_busy_i;
+  // Scan
+  assign scan_done_o = scan_run_q && scan_seen_q && !scan_busy_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scan_run_q   <= 1'b0;
-      scan_seen_q  <= 1'b0;
-      scan_half_q  <= 1'b0;
-      scan_empty_q <= 1'b0;
+      scan_run_q <= 1'b0;
+      scan_seen_q <= 1'b0;
+      scan_half_q <= 1'b0;
+      clear_after_scan_q <= 1'b0;
     end else if (scan_launch_i) begin
-      scan_run_q   <= 1'b1;
-      scan_seen_q  <= 1'b0;
-      scan_half_q  <= scan_half_i;
-      scan_empty_q <= scan_empty_i;
+      scan_run_q <= 1'b1;
+      scan_seen_q <= 1'b0;
+      scan_half_q <= scan_half_i;
+      clear_after_scan_q <= 1'b0;
     end else if (scan_run_q) begin
       if (scan_busy_i) begin
         scan_seen_q <= 1'b1;
       end
-      if (scan_done) begin
-        scan_run_q   <= 1'b0;
-        scan_empty_q <= 1'b0;
+      if (scan_done_o) begin
+        scan_run_q <= 1'b0;
+        clear_after_scan_q <= 1'b0;
+      end else if (scan_cut_coarse_i && (scan_half_q == HalfCoarse)) begin
+        // An aborted search's half gets a full clear once its scan has wound down
+        clear_after_scan_q <= 1'b1;
       end
     end
   end
@@ -112,7 +113,7 @@ module bmb_seq_halves #(
 
   assign scan_run_o = scan_run_q;
   assign scan_half_o = scan_half_q;
-  assign scan_empty_o = scan_empty_q;
+  assign clear_after_scan_o = clear_after_scan_q;
   assign clear_run_o = clear_run_q;
   assign clear_halves_o = clear_halves_q;
   assign cleared_o = cleared_q;
@@ -123,7 +124,6 @@ module bmb_seq_halves #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (|clear_launch_i) |-> !clear_run_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    clear_run_q && scan_run_q |-> !clear_halves_q[scan_half_q]);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) scan_empty_q |-> scan_run_q);
 `endif
 
 endmodule

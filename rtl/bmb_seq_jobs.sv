@@ -1,9 +1,8 @@
 // Per-half jobs of the sequencer and the rules that launch them. When a phase ends, its half
-// gets a job that waits until the half is drained and then starts the scan with its consumer.
-// A half that nobody will read is emptied by a scan started stopped, so its events still reach
-// the loss counters, and only the power-up job uses the clear engine. One scan runs at a time
-// with the older job first, and aborted frames take their turn at the fine estimator in the
-// order the frames ended.
+// gets a job that waits until the half is drained and then starts the scan with its consumer,
+// or the clear engine when nobody will read the half. One scan runs at a time with the older
+// job first, and aborted frames take their turn at the fine estimator in the order the frames
+// ended.
 module bmb_seq_jobs
   import bmb_pkg::*;
 (
@@ -21,10 +20,11 @@ module bmb_seq_jobs
     input  logic                     scan_run_i,
     input  logic                     scan_half_i,
     input  logic                     scan_busy_i,
+    input  logic                     scan_done_i,
+    input  logic                     clear_after_scan_i,
     input  logic                     clear_run_i,
     input  logic                     clear_busy_i,
     input  logic        [       1:0] clear_halves_i,
-    input  logic                     cleared_i,
     input  logic                     peak_run_i,
     input  logic                     peak_busy_i,
     input  logic                     fine_run_i,
@@ -41,7 +41,6 @@ module bmb_seq_jobs
     output logic                     launch_fine_o,
     output logic                     launch_abort_o,
     output logic        [       1:0] launch_clear_o,
-    output logic        [       1:0] launch_empty_o,
     output logic                     abort_run_o,
     output frame_info_t              job_frame_o
 );
@@ -67,7 +66,6 @@ module bmb_seq_jobs
   logic launch_fine;
   logic launch_abort;
   logic [1:0] launch_clear;
-  logic [1:0] launch_empty;
   logic abort_run_q;
 
   assign job_frame = frame_swept(job_frame_q, sweep_i, timestamp_i);
@@ -83,23 +81,24 @@ module bmb_seq_jobs
       job_set[HalfCoarse] = 1'b1;
     end
 
-    // Coarse data with no search ahead of it. A half still being scanned took no events in
-    // this phase, so it needs no second empty.
-    if ((end_i || abort_i) && (event_phase_i == PhaseCoarse) && !job_q[HalfCoarse]
-        && !(scan_run_i && (scan_half_i == HalfCoarse))) begin
+    // Coarse data with no search ahead of it
+    if ((end_i || abort_i) && (event_phase_i == PhaseCoarse) && !job_q[HalfCoarse]) begin
       job_set[HalfCoarse] = 1'b1;
       job_set_clear[HalfCoarse] = 1'b1;
     end
     if (abort_i && (event_phase_i != PhaseCoarse) && peak_pending) begin
       job_to_clear[HalfCoarse] = 1'b1;
     end
+    if (scan_done_i && clear_after_scan_i) begin
+      job_set[HalfCoarse] = 1'b1;
+      job_set_clear[HalfCoarse] = 1'b1;
+    end
 
     // Frame end hands half 1 to the fine estimator
     if (end_i && (event_phase_i == PhaseFine) && !job_q[HalfFine]) begin
       job_set[HalfFine] = 1'b1;
     end
-    if (abort_i && (event_phase_i == PhaseFine) && !job_q[HalfFine]
-        && !(scan_run_i && (scan_half_i == HalfFine))) begin
+    if (abort_i && (event_phase_i == PhaseFine) && !job_q[HalfFine]) begin
       job_set[HalfFine] = 1'b1;
       job_set_clear[HalfFine] = 1'b1;
     end
@@ -135,24 +134,14 @@ module bmb_seq_jobs
     end
   end
 
-  // The clear engine only runs the power-up job. Later jobs without a reader are emptied by a
-  // stopped scan, half 0 first, once no search or estimation takes the engine.
-  logic [1:0] empty_ready;
-
   for (genvar half = 0; half < 2; half++) begin : g_clear_launch
-    assign launch_clear[half] = stage_idle && !cleared_i && !clear_run_i && !clear_busy_i
-                              && job_q[half] && job_clear_q[half] && drained_i[half]
+    assign launch_clear[half] = stage_idle && !clear_run_i && !clear_busy_i && job_q[half]
+                              && job_clear_q[half] && drained_i[half]
                               && !(scan_run_i && (scan_half_i == 1'(half)));
-    assign empty_ready[half] = stage_idle && cleared_i && scan_idle && job_q[half]
-                             && job_clear_q[half] && drained_i[half];
   end
 
-  assign launch_empty[HalfCoarse] = empty_ready[HalfCoarse] && !launch_peak && !launch_fine;
-  assign launch_empty[HalfFine] = empty_ready[HalfFine] && !empty_ready[HalfCoarse]
-                                && !launch_peak && !launch_fine;
-
   // Job state
-  assign job_launched = launch_clear | launch_empty | {launch_fine, launch_peak};
+  assign job_launched = launch_clear | {launch_fine, launch_peak};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -184,7 +173,6 @@ module bmb_seq_jobs
   assign launch_fine_o = launch_fine;
   assign launch_abort_o = launch_abort;
   assign launch_clear_o = launch_clear;
-  assign launch_empty_o = launch_empty;
   assign abort_run_o = abort_run_q;
   assign job_frame_o = job_frame;
 
@@ -200,14 +188,6 @@ module bmb_seq_jobs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    launch_fine |-> !clear_halves_i[HalfFine]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) launch_abort |-> !launch_fine);
-
-  // One scan start at a time, and the clear engine only before the first frame
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {launch_peak, launch_fine, launch_empty}
-  ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) |launch_clear |-> !cleared_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (|launch_empty) |-> cleared_i && !scan_run_i && !scan_busy_i);
 `endif
 
 endmodule

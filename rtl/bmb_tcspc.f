@@ -16,6 +16,7 @@ bmb_accum_ecc.sv
 bmb_accum_bank.sv
 bmb_accum_scan.sv
 bmb_accum_clear.sv
+bmb_accum_empty.sv
 bmb_accum.sv
 bmb_peak_mul.sv
 bmb_peak_merge.sv

@@ -149,7 +149,6 @@ module bmb_tcspc
   logic [PixelBits-1:0] reg_win_pixel;
   win_entry_t           reg_win;
   logic [PixelBits-1:0] loss_rd_pixel;
-  logic                 loss_rd_clear;
   logic [LossBits-1:0]  loss_rd_count;
   logic [PixelBits-1:0] ctx_rd_pixel;
   ctx_t                 ctx_rd;
@@ -248,7 +247,6 @@ module bmb_tcspc
     .reg_win_pixel_i   (reg_win_pixel),
     .reg_win_o         (reg_win),
     .loss_rd_pixel_i   (loss_rd_pixel),
-    .loss_rd_clear_i   (loss_rd_clear),
     .loss_rd_count_o   (loss_rd_count),
     .stat_o            (ingress_stat),
     .evt_lane_parity_o (evt_lane_parity),
@@ -469,7 +467,6 @@ module bmb_tcspc
     .win_pixel_o      (reg_win_pixel),
     .win_i            (reg_win),
     .loss_rd_pixel_o  (loss_rd_pixel),
-    .loss_rd_clear_o  (loss_rd_clear),
     .loss_rd_count_i  (loss_rd_count),
     .maint_valid_o    (maint_valid),
     .maint_req_o      (maint_req),
@@ -501,10 +498,6 @@ module bmb_tcspc
   assert property (@(posedge clk_i) disable iff (!rst_n) !$isunknown(irq_o));
   assert property (@(posedge clk_i) disable iff (!rst_n) scan_valid |-> !$isunknown(scan.half));
   assert property (@(posedge clk_i) disable iff (!rst_n) !(peak_start && fine_start));
-
-  // LOSS is cleared only in the wait state of an APB read of its window
-  assert property (@(posedge clk_i) disable iff (!rst_n) loss_rd_clear |-> psel_i && penable_i
-                   && !pwrite_i && !pready_o && (paddr_i[ApbAddrBits-1:10] == 6'h04));
 
   // A run with no estimation left (after its deadline, or an aborted frame) sends the rest of
   // its records at one per cycle once they are late, because the store takes them at once

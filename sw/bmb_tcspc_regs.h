@@ -249,7 +249,6 @@
 #define BMB_ADDR_BANK_MASK          0x00070000u
 
 /* Per-pixel tables */
-/* LOSS is read-clear (RC): a read returns the count and clears it */
 #define BMB_LOSS(p)                 (0x1000u + 4u * (p))
 #define BMB_LOSS_MASK               0x00FFFFFFu
 #define BMB_WINDOW0(p)              (0x1400u + 8u * (p))

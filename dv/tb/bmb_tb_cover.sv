@@ -244,26 +244,6 @@ module bmb_tb_cover
   cover_abort_marker_timeout :
   cover property (@(posedge clk_i) disable iff (!rst_n) u_seq.u_frame.mark_timeout);
 
-  // A LOSS read clears its counter in the cycle in which an update of the same pixel is
-  // applied, two cycles after the report was on the counters' ports
-  logic loss_clear;
-  logic [PixelBits-1:0] loss_pixel;
-
-  assign loss_clear = u_ingress.u_loss_counters.read_clear_i;
-  assign loss_pixel = u_ingress.u_loss_counters.read_pixel_i;
-
-  cover_loss_clear_drop :
-  cover property (@(posedge clk_i) disable iff (!rst_n)
-                  loss_clear
-                  && (($past(u_ingress.u_loss_counters.drop_valid_i[0], 2)
-                  && $past(u_ingress.u_loss_counters.drop_pixel_i[0], 2) == loss_pixel)
-                  || ($past(u_ingress.u_loss_counters.drop_valid_i[1], 2)
-                  && $past(u_ingress.u_loss_counters.drop_pixel_i[1], 2) == loss_pixel)));
-  cover_loss_clear_report :
-  cover property (@(posedge clk_i) disable iff (!rst_n)
-                  loss_clear && $past(u_ingress.u_loss_counters.clip_valid_i, 2)
-                  && $past(u_ingress.u_loss_counters.clip_i.pixel, 2) == loss_pixel);
-
   // Error words of a host read of the last-good table
   logic table_read_done;
 

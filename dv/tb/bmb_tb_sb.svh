@@ -210,10 +210,9 @@ class bmb_tb_sb;
   longint stopped_reported[PixelsMax];
   longint stopped_reports;
   longint partial_sum[2][PixelsMax];
-  // LOSS as the host read it, summed over every read since reset
-  longint loss_read_sum[PixelsMax];
+  // LOSS as the host last read it
+  longint loss_seen[PixelsMax];
   longint loss_reads;
-  longint loss_saturated_reads;
   longint loss_reads_nonzero;
   longint scanned_pixels;
   longint flagged_pixels;
@@ -370,25 +369,21 @@ class bmb_tb_sb;
       excluded[pixel] = 0;
       owed[pixel] = 0;
       stopped_reported[pixel] = 0;
-      loss_read_sum[pixel] = 0;
+      loss_seen[pixel] = 0;
     end
     stopped_reports = 0;
     loss_reads = 0;
-    loss_saturated_reads = 0;
     loss_reads_nonzero = 0;
   endfunction
 
-  // One completed APB read of LOSS[p], which clears the counter (Interface specification,
-  // Events), so the host's view is the sum over reads
+  // One completed APB read of LOSS[p]. Only reset clears the count, so it never falls.
   function void loss_read(int pixel, bit [31:0] value);
     loss_reads++;
-    loss_read_sum[pixel] += longint'(value);
     if (value != 0) loss_reads_nonzero++;
-    if (longint'(value) >= (longint'(1) << LossBits) - 1) begin
-      loss_saturated_reads++;
-      fail($sformatf("LOSS[%0d] read %0d, saturated, so the sum over reads is no longer exact",
-                     pixel, value));
-    end
+    if (longint'(value) < loss_seen[pixel])
+      fail($sformatf("LOSS[%0d] read %0d after %0d, but only reset clears it", pixel, value,
+                     loss_seen[pixel]));
+    loss_seen[pixel] = longint'(value);
   endfunction
 
   // Acceptance of one presented event, decided by the reference model's ingress under the

@@ -259,8 +259,7 @@ module bmb_tb_top;
     end
   end
 
-  // Every completed LOSS read reaches the scoreboard, whichever task made it, because the
-  // read clears the counter
+  // Every completed LOSS read reaches the scoreboard, whichever task made it
   always @(posedge clk) begin
     bit [ApbAddrBits-1:0] offset;
     if (sb != null && regs != null && tb_if.rst_n && tb_if.psel && tb_if.penable &&
@@ -309,7 +308,6 @@ module bmb_tb_top;
   `include "bmb_top_maint_bound.svh"
   `include "bmb_top_record_stall.svh"
   `include "bmb_top_review_cases.svh"
-  `include "bmb_top_loss_read.svh"
 `endif
 
   // One process per entry of run_test, written by the build (dv/tb/bmb_tb_test_processes.py)

@@ -131,12 +131,12 @@
     for (int pixel = 0; pixel < Cfg.Pixels; pixel++) begin
       longint loss;
       read_loss(pixel, data);
-      loss = sb.loss_read_sum[pixel];
+      loss = longint'(data);
       loss_total += loss;
       drop_total += sb.drops[pixel];
       excluded_total += sb.excluded[pixel];
       if (loss != sb.clip_reported[pixel] + sb.drops[pixel])
-        fail($sformatf("invariant 1: pixel %0d LOSS %0d summed over reads, loss reports %0d + dropped %0d (accepted %0d, counted %0d)",
+        fail($sformatf("invariant 1: pixel %0d LOSS %0d, loss reports %0d + dropped %0d (accepted %0d, counted %0d)",
                        pixel, loss, sb.clip_reported[pixel], sb.drops[pixel],
                        sb.accepted_pixel[pixel], sb.counted[pixel]));
       // The host's view: delivered counts plus LOSS, leaving out only scans read with an

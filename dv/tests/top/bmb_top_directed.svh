@@ -128,10 +128,10 @@
     for (int pixel = 0; pixel < Cfg.Pixels; pixel++) begin
       read_loss(pixel, loss);
       if (sb.accepted_pixel[pixel] !=
-          sb.counted[pixel] + sb.loss_read_sum[pixel] + sb.excluded[pixel])
-        fail($sformatf("pixel %0d: accepted %0d, counts %0d + LOSS %0d over every read + in words read with an error %0d",
+          sb.counted[pixel] + sb.loss_seen[pixel] + sb.excluded[pixel])
+        fail($sformatf("pixel %0d: accepted %0d, counts %0d + LOSS %0d + in words read with an error %0d",
                        pixel, sb.accepted_pixel[pixel], sb.counted[pixel],
-                       sb.loss_read_sum[pixel], sb.excluded[pixel]));
+                       sb.loss_seen[pixel], sb.excluded[pixel]));
     end
   endtask
 
@@ -202,10 +202,9 @@
     // Events are held off around the expected edge so its exact cycle is not judged
     localparam int unsigned Guard = 16;
     // The drain waits four quiet cycles behind the ingress and accumulator pipelines, and
-    // half 0 is emptied by a scan started stopped, 2,571 cycles at most on an idle port with
-    // the wait for the scan slot (Accumulator, Stopped scan; Frame sequencer, Abort)
+    // half 0 is then emptied in at most 2,600 cycles on an idle port (Frame sequencer, Abort)
     localparam int unsigned DrainCycles = 64;
-    localparam int unsigned ClearCycles = 2571;
+    localparam int unsigned ClearCycles = 2600;
     longint unsigned last_marker;
     longint unsigned idle_at = 0;
     longint unsigned irq_at = 0;
@@ -315,7 +314,7 @@
     read_loss(ClipPixel, loss);
     $display("FIGURE clip_fine pixel %0d accepted %0d counts %0d LOSS %0d clipped coarse %0d fine %0d dropped %0d",
              ClipPixel, sb.accepted_pixel[ClipPixel], sb.counted[ClipPixel],
-             sb.loss_read_sum[ClipPixel],
+             sb.loss_seen[ClipPixel],
              sb.half_clips[0][ClipPixel], sb.half_clips[1][ClipPixel], sb.drops[ClipPixel]);
     if (sb.half_clips[1][ClipPixel] <= (longint'(1) << 20))
       fail($sformatf("fine phase clipped %0d increments, the test needs more than 2^20",

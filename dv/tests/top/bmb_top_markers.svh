@@ -337,16 +337,16 @@
     wait_marker_index(4, 79);
 
     // Frame 5 leaves its coarse phase into frame 6, which takes no event until half 0 is
-    // cleared, so the lanes rest for the first shots
+    // emptied (about 2,600 cycles), so the lanes rest for the first three shots
     skip_after_records(5, 40, 109, 1'b1);
     check_shot(PhaseCoarse, 6, "coarse phase left into the next frame");
-    wait_shots(2);
+    wait_shots(3);
     spad.stream = StreamPhysics;
 
     // Frame 7 leaves its coarse phase beyond index T + C: frame 8 starts there
     skip_after_records(7, 10, 178, 1'b1);
     check_shot(PhaseCoarse, 8, "coarse phase left beyond index T + C");
-    wait_shots(2);
+    wait_shots(3);
     spad.stream = StreamPhysics;
     lose_markers(8, 20, 1, PhaseCoarse, 8, "one lost after the re-grid");
     check_at(8, 64, PhaseGap, "gap start of the new grid");

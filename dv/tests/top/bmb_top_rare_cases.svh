@@ -405,9 +405,9 @@
       read_loss(PreloadPixel, loss);
       $display("FIGURE maint_host preloaded pixel %0d: window valid %b base %0d, LOSS %0d",
                PreloadPixel, expected.win_valid, expected.base[0], loss);
-      if (sb.loss_read_sum[PreloadPixel] != PreloadClip)
-        fail($sformatf("preload: LOSS[%0d] %0d over every read, the word's clip count was %0d",
-                       PreloadPixel, sb.loss_read_sum[PreloadPixel], PreloadClip));
+      if (sb.loss_seen[PreloadPixel] != PreloadClip)
+        fail($sformatf("preload: LOSS[%0d] %0d, the word's clip count was %0d",
+                       PreloadPixel, sb.loss_seen[PreloadPixel], PreloadClip));
     end
     run_frames(1);
     stop_frames();
@@ -678,9 +678,11 @@
     join_none
     start_frames();
     run_frames(1);
+    // Each pause covers the drain and empty of half 0, about 2,600 cycles on an idle port
+    // and longer beside the estimation's scan (Frame sequencer, Abort)
     for (int abort = 0; abort < 4; abort++) begin
       drive_markers = 1'b1;
-      abort_one_shot_in(2000);
+      abort_one_shot_in(4000);
     end
     reg_read("FRAMES", frames_before);
     $display("queue full at cycle %0d: records of frame 0 so far %0d", cycle, records_of(0));

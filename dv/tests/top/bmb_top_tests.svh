@@ -124,30 +124,11 @@
     while (sb.frames.aborts == aborts) @(posedge clk);
     $display("abort in phase %0d by a jump of %0d at cycle %0d", phase, delta, cycle);
     drive_markers = 1'b0;
-    // The scan engine empties the aborted halves only after a running estimation scan of
-    // the previous frame, so the pause starts once that frame's last record is out
-    wait_done_records(200000);
     cycles(12000);
     drive_markers = 1'b1;
     check_status_phase();
     wait_shots(2);
     check_status_phase();
-  endtask
-
-  // Every record of the finished frames out of the estimator, within a cycle limit
-  task automatic wait_done_records(int unsigned limit);
-    longint unsigned stop = cycle + limit;
-    foreach (sb.frames.done_frames[index]) begin
-      int frame = int'(sb.frames.done_frames[index]);
-      while (!(sb.next_pixel.exists(frame) && sb.next_pixel[frame] >= int'(Cfg.Pixels))) begin
-        if (cycle > stop) begin
-          fail($sformatf("frame %0d: not every record out %0d cycles after the abort", frame,
-                         limit));
-          return;
-        end
-        @(negedge clk);
-      end
-    end
   endtask
 
   // STATUS.PHASE and STATUS.FRAME against the frame tracker, away from marker edges
@@ -359,9 +340,6 @@
       while (sb.frames.aborts == aborts) @(posedge clk);
       $display("abort of frame %0d at cycle %0d", sb.frames.aborted_frames[$], cycle);
       drive_markers = 1'b0;
-      // The next frame starts only once the aborted half is emptied, which waits for the
-      // estimation scan of the frame before
-      wait_done_records(200000);
       cycles(3000);
       drive_markers = 1'b1;
     end
@@ -671,12 +649,11 @@
     check_record_count();
     check_corner_records(RetroPixel, first_tick, last_tick);
     read_loss(RetroPixel, loss);
-    $display("FIGURE retroreflector pixel LOSS %0d over every read (all clipped increments)",
-             sb.loss_read_sum[RetroPixel]);
+    $display("FIGURE retroreflector pixel LOSS %0d (all clipped increments)", loss);
     $display("FIGURE retroreflector pixel %0d-bit counters: clipped coarse %0d fine %0d dropped %0d",
              Cfg.CounterBits, sb.half_clips[0][RetroPixel], sb.half_clips[1][RetroPixel],
              sb.drops[RetroPixel]);
-    if (sb.loss_read_sum[RetroPixel] == 0) fail("retroreflector bin did not saturate");
+    if (loss == 0) fail("retroreflector bin did not saturate");
     if (sb.half_clips[0][RetroPixel] == 0 || sb.half_clips[1][RetroPixel] == 0)
       fail("retroreflector bin did not clip in both halves");
   endtask
@@ -867,38 +844,6 @@
     check_limits();
     check_new_registers();
     check_irq_queue();
-    check_loss_clear();
-  endtask
-
-  // LOSS is cleared by its read: a pixel's clip count reads once, a refused write leaves it
-  // in place, and the next read returns zero
-  task automatic check_loss_clear();
-    localparam int unsigned ClipPixel = 5;
-    bit [31:0] first;
-    bit [31:0] second;
-    longint expected;
-    int unsigned frame = sb.frames.started;
-    setup_block(16, 16, 4);
-    spad.fixed_pixel = ClipPixel;
-    spad.fixed_time = 1000;
-    spad.stream = StreamOneBin;
-    start_frames();
-    wait_frame_index(frame, 8);
-    spad.stream = StreamOff;
-    stop_frames();
-    wait_frame_done(frame);
-    wait_idle();
-    expected = sb.accepted_pixel[ClipPixel] - sb.counted[ClipPixel];
-    read_loss(ClipPixel, first);
-    expect_slverr("write to LOSS holding a count", 1'b1, reg_addr("LOSS", ClipPixel), 0);
-    read_loss(ClipPixel, second);
-    $display("FIGURE registers LOSS[%0d] %0d, then %0d after the read, %0d clipped by the model",
-             ClipPixel, first, second, expected);
-    if (expected <= 0) fail("the one-bin stream clipped nothing, so LOSS holds no count");
-    if (longint'(first) != expected || second != 0)
-      fail($sformatf("LOSS[%0d] read %0d and then %0d, expected %0d and then 0", ClipPixel,
-                     first, second, expected));
-    final_checks(1'b1);
   endtask
 
   // Reset values of the map. The last-good words need the table, which
@@ -1497,7 +1442,6 @@
       "ring_rearm_disable": test_ring_rearm_disable();
       "sweep_queued": test_sweep_queued();
       "maint_throughput": test_maint_throughput();
-      "loss_read": test_loss_read();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -81,3 +81,88 @@
            "a half started stopped in each of the 16 phases: %0d to %0d cycles", shortest,
            longest));
   endtask
+
+  // A report of the empty engine must match the next one expected for its pixel
+  function automatic void check_empty_report(clip_rpt_t report);
+    int pixel = int'(report.pixel);
+    longint sum = empty_expect[pixel].pop_front();
+    if (empty_expect[pixel].size() == 0) empty_expect.delete(pixel);
+    if (report.count != ClipSumBits'(sum))
+      fail($sformatf("empty engine: loss report of pixel %0d %0d, expected %0d", pixel,
+                     report.count, sum));
+  endfunction
+
+  // Every pixel of a half gets one report with the counters and clip counts of its clean words
+  function automatic void expect_empty(bit half);
+    for (int pixel = 0; pixel < Pixels; pixel++) begin
+      longint sum = 0;
+      for (int word = 0; word < Words; word++) begin
+        accum_sb::word_t value = sb.get(half, pixel, word);
+        if (sb.is_scan_bad(half, pixel, word)) continue;
+        foreach (value.count[c]) sum += value.count[c];
+        sum += value.clip;
+      end
+      empty_expect[pixel].push_back(sum);
+    end
+  endfunction
+
+  task automatic run_empty(logic [1:0] halves, output int cycles);
+    for (int half = 0; half < 2; half++) if (halves[half]) expect_empty(1'(half));
+    empty_checking = 1;
+    clear_cmd <= '{start: 1'b1, empty: 1'b1, halves: halves};
+    @(posedge clk);
+    clear_cmd <= '0;
+    cycles = 1;
+    @(posedge clk);
+    while (clear_busy) begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > WaitLimit * 8) begin
+        $display("TB_ACCUM FAIL watchdog: empty did not finish");
+        $fatal(1);
+      end
+    end
+  endtask
+
+  // The empty engine, as the sequencer uses it after an abort: on an idle port, while the
+  // other half is scanned with backpressure, and both halves in one command. Every loss
+  // report is checked against the increments pushed, and the emptied halves read back zero.
+  task automatic test_empty_engine();
+    int first_error = errors;
+    int idle_cycles;
+    int shared_cycles;
+    int both_cycles;
+    int scan_cycles;
+    stream_half = 2;
+    run_stream(StreamRandom, 3000);
+    drain_halves(2'b11);
+    run_empty(2'b01, idle_cycles);
+    wait_cycles(4);
+    sb.clear_half(0, Pixels, Words);
+
+    run_stream(StreamRandom, 3000);
+    drain_halves(2'b11);
+    fork
+      run_empty(2'b01, shared_cycles);
+      run_scan(1, 1, -1, scan_cycles);
+    join
+    wait_cycles(4);
+    sb.clear_half(0, Pixels, Words);
+
+    run_stream(StreamRandom, 3000);
+    drain_halves(2'b11);
+    run_empty(2'b11, both_cycles);
+    wait_cycles(4);
+    sb.clear_half(0, Pixels, Words);
+    sb.clear_half(1, Pixels, Words);
+    empty_checking = 0;
+    if (empty_expect.size() != 0)
+      fail($sformatf("empty engine: %0d pixels without their loss report", empty_expect.size()));
+    empty_expect.delete();
+
+    run_scan(0, 0, -1, scan_cycles);
+    run_scan(1, 0, -1, scan_cycles);
+    report("empty engine", first_error, $sformatf(
+           "one half in %0d cycles on an idle port, %0d beside a scan with backpressure, both halves in %0d, loss reports exact",
+           idle_cycles, shared_cycles, both_cycles));
+  endtask

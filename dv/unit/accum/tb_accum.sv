@@ -394,6 +394,9 @@ module tb_accum
   int     stops_with_word_waiting = 0;
   int     clip_pixel_q          [$];
   longint clip_sum_q            [$];
+  // Loss reports expected from the empty engine, per pixel in half order
+  longint empty_expect          [int][$];
+  bit     empty_checking = 0;
 
   function automatic void check_scan_word(scan_word_t word_out);
     int pixel = scan_words / Words;
@@ -573,7 +576,13 @@ module tb_accum
         if (dut.u_scan.out_valid_q) stops_with_word_waiting++;
         expect_loss_reports();
       end
-      if (clip_valid) check_clip(clip);
+      if (clip_valid) begin
+        if (empty_checking && empty_expect.exists(int'(clip.pixel))
+            && !(clip_pixel_q.size() != 0 && clip_pixel_q[0] == int'(clip.pixel)
+                 && clip_sum_q[0] == longint'(clip.count)))
+          check_empty_report(clip);
+        else check_clip(clip);
+      end
       if (ecc_valid) ecc_log.push_back(ecc);
       if (maint_valid && maint_ready) begin
         maint_takes++;
@@ -681,7 +690,7 @@ module tb_accum
   endtask
 
   task automatic clear_halves(logic [1:0] halves, output int cycles);
-    clear_cmd <= '{start: 1'b1, halves: halves};
+    clear_cmd <= '{start: 1'b1, empty: 1'b0, halves: halves};
     @(posedge clk);
     clear_cmd <= '0;
     cycles = 1;
@@ -2202,6 +2211,7 @@ module tb_accum
       test_maint_scan();
       test_stop_clip();
       test_empty_phases();
+      test_empty_engine();
     end
     finish_run();
   end

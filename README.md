@@ -8,8 +8,7 @@ SECDED-protected SRAM banks, finds two returns per pixel and writes checked, tim
 interrupt queue sit behind a 32-bit APB4 slave.
 
 Version: 1.0 release candidate. Every feature is built and no hang is known. Release 1.0
-waits for two fixes of the loss count (the words a stopped readout discards are not added
-to `LOSS`, and `LOSS` is cleared only by reset), the layouts of the remaining units and a
+waits for a fix of the loss count (`LOSS` is cleared only by reset), the layouts of the remaining units and a
 top-level test on the gate-level netlist (see Known issues).
 
 ```
@@ -74,8 +73,8 @@ top-level test on the gate-level netlist (see Known issues).
 - Recovery that loses a pixel, never the frame: ECC errors mark their pixel invalid,
   watchdogs on the peak search and the fine estimator give up only the pixel in progress,
   and every pixel of an aborted frame gets a record with cause sequence.
-- Per-pixel 24-bit loss counters, cleared by their read, so accepted events equal histogram
-  counts plus counted losses for every pixel.
+- Per-pixel 24-bit loss counters, so accepted events equal histogram counts plus counted
+  losses for every pixel.
 - A 16-deep interrupt queue with threshold, overflow, error and self-test classes, an error
   log read through a snapshot, and ECC injection on the histogram banks and the table.
 - A host-started self-test that injects single-bit, double-bit, address, corrupt-entry and
@@ -198,17 +197,10 @@ decision (see the fine estimator's Testbench files section). The range must stil
   counted, so the per-pixel invariant holds (675,991 of 900,000 dropped in
   `make test-top-throughput`, 675,096 and 675,992 in the small and wide builds). Lifting it
   would need a private one-read-one-write copy per lane, four times the SRAM.
-- A histogram readout cut short by a deadline or an abort, and a half emptied after an abort,
-  add the counters and clip counts of the clean words they drop to `LOSS` (Interface
-  document, Events). `make test-accum` checks these loss reports exactly. The top-level
-  scoreboard still expects no loss report from a stopped readout and takes the events of a
-  stopped or aborted half out of the invariant a second time, so the top-level tests that stop
-  a scan or abort a frame fail against it until it follows the Interface document. In
-  `make test-top-turnaround_late` and `make test-top-awready_late` accepted events equal
-  counts plus `LOSS` (47,172 and 66,270). In `make test-top-abort` and
-  `make test-top-abort_phases` the scoreboard's counts fall short by 34 and 22 events, which
-  fits the words of the pixel in progress that a stopped search scan had delivered, which the
-  scoreboard does not count. This was not confirmed.
+- A half that an abort leaves unread is emptied by reading every word, so that its events
+  reach `LOSS` (Interface document, Events). That takes 2,571 cycles per half on an idle
+  port against 1,025 for a plain clear (`make test-accum`), so after an abort the next frame
+  can start only about 2,600 cycles later.
 - `LOSS` is a saturating 24-bit count per pixel that only reset clears. The one-bin stream
   of the throughput target clips about 3.6 million increments a frame, so such a pixel
   saturates in its fifth frame (design review R32). The host must read it often enough.
