@@ -173,7 +173,7 @@ end.
 A marker can skip more than one boundary. Skipping the gap starts the peak search late and
 cuts it at once. A frame that ends straight out of its gap has no fine data, so its search
 is cut and nothing is estimated. A frame that ends straight out of its coarse phase has no
-search either, and half 0 is cleared before the next frame accepts events. If a marker lands
+search either, and half 0 is emptied before the next frame accepts events. If a marker lands
 at or beyond index ``T + C``, it would fall outside the next frame's coarse phase. The old
 grid is then given up, and the next frame starts at this marker with ``s0 = seq``.
 

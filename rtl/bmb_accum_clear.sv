@@ -8,7 +8,9 @@ module bmb_accum_clear
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  clear_cmd_t                          cmd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                busy_o,
     output logic       [Banks-1:0]              req_o,
     output logic       [Banks-1:0][RowBits-1:0] row_o,

@@ -52,26 +52,35 @@ module bmb_accum_empty
   // A bank returns a scan read three cycles after its grant
   localparam int unsigned ReturnDelay = 3;
 
-  logic      [      1:0]                  pending_q;
-  logic                                   start_q;
-  logic                                   half_q;
-  scan_cmd_t                              empty_cmd;
-  logic                                   empty_busy;
-  logic                                   empty_active;
+  logic       [             1:0]                  pending_q;
+  logic                                           start_q;
+  logic                                           half_q;
+  scan_cmd_t                                      empty_cmd;
+  logic                                           empty_busy;
+  logic                                           empty_active;
 
-  logic      [Banks-1:0]                  empty_req;
-  logic      [Banks-1:0]                  empty_write;
-  logic      [Banks-1:0][    RowBits-1:0] empty_row;
-  logic      [Banks-1:0]                  empty_tag;
-  logic      [Banks-1:0]                  empty_grant;
-  logic      [Banks-1:0]                  empty_ret_valid;
-  logic      [Banks-1:0]                  empty_pick;
-  logic      [Banks-1:0][ReturnDelay-1:0] owner_q;
+  logic       [       Banks-1:0]                  empty_req;
+  logic       [       Banks-1:0]                  empty_write;
+  logic       [       Banks-1:0][    RowBits-1:0] empty_row;
+  logic       [       Banks-1:0]                  empty_tag;
+  logic       [       Banks-1:0]                  empty_grant;
+  logic       [       Banks-1:0]                  empty_ret_valid;
+  logic       [       Banks-1:0]                  empty_pick;
+  logic       [       Banks-1:0][ReturnDelay-1:0] owner_q;
 
-  logic                                   empty_clip_valid;
-  clip_rpt_t                              empty_clip;
-  logic                                   hold_valid_q;
-  clip_rpt_t                              hold_q;
+  // The empty delivers no words and leaves the error bits to the clear at its start
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                           unused_error_clear;
+  logic                                           unused_error_half;
+  logic       [PixelIdxBits-1:0]                  unused_error_pixel;
+  logic                                           unused_scan_valid;
+  scan_word_t                                     unused_scan;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                                           empty_clip_valid;
+  clip_rpt_t                                      empty_clip;
+  logic                                           hold_valid_q;
+  clip_rpt_t                                      hold_q;
 
   // Halves to empty, half 0 first
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -125,11 +134,11 @@ module bmb_accum_empty
       .ret_data_i         (ret_data_i),
       .ret_error_i        (ret_error_i),
       .error_bits_i       ('0),
-      .error_clear_o      (),
-      .error_clear_half_o (),
-      .error_clear_pixel_o(),
-      .scan_valid_o       (),
-      .scan_o             (),
+      .error_clear_o      (unused_error_clear),
+      .error_clear_half_o (unused_error_half),
+      .error_clear_pixel_o(unused_error_pixel),
+      .scan_valid_o       (unused_scan_valid),
+      .scan_o             (unused_scan),
       .scan_ready_i       (1'b0),
       .clip_valid_o       (empty_clip_valid),
       .clip_o             (empty_clip)
