@@ -858,7 +858,7 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        to 168 (``T + C``) across the wrap, frame 3 from fine index 90 to 167, frame 5 from
        coarse index 40 or later to 109 and frame 7 from coarse index 10 or later to 178. A
        skip out of the coarse phase waits for the previous frame's last record, and the lanes
-       rest for three shots after it while half 0 is cleared. Frames 3 and 8 lose one more
+       rest for four shots after it while half 0 is emptied. Frames 3 and 8 lose one more
        marker each (Not covered below).
      - :doc:`sequencer` (Lost markers, Deadlines): frames 3 and 8 start at their jump marker
        and frame 4 at ``s0 + T`` in its last coarse shot, with ``STATUS`` read at indices 63
@@ -996,7 +996,7 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        the queue empty
      - as specified
    * - ``test-top-marker_timeout``
-     - ``irq_o`` high 2,005 cycles and ``STATUS.IDLE`` 3,038 cycles after the last marker,
+     - ``irq_o`` high 2,005 cycles and ``STATUS.IDLE`` 4,584 cycles after the last marker,
        ``EVENT_STATUS`` 0x1000 and one MARKER_TIMEOUT vector, 128 records with cause
        sequence for the timed-out frame
      - at most 4,664
@@ -1668,8 +1668,9 @@ starts at the marker itself, so those shots lie before its first marker, and :do
 (Records) defines DEGRADED as a lost shot of the frame. Both models count them for the new
 frame. ``test-top-regrid`` loses one more marker inside each re-grid frame, so the flag of a
 frame degraded only by shots before its re-grid is not judged. After a skip out of the coarse
-phase the next frame takes no event until half 0 is cleared, and no bound is given for that
-clear, so the lanes rest for three shots and the first cycle that accepts is not judged.
+phase the next frame takes no event until half 0 is emptied, and the bound of
+:doc:`sequencer` (Abort) holds only on an idle port, so the lanes rest for four shots and the
+first cycle that accepts is not judged.
 
 The injection tests judge syndromes the same way. The column of a data bit is measured on
 the encoder, as the difference of the stored codes of two normal writes that differ in
