@@ -301,12 +301,17 @@ current design. A row whose test does not exist yet says so.
        Under a slow interconnect a fine job can start with its deadline due and be stopped at
        once.
      - critical
-     - Not fixed in the RTL. The Interface document (Events) lists a readout cut short by a
-       deadline or an abort beside the ECC exception: that pixel's record of the frame has
-       cause deadline or sequence, and ``LOSS`` leaves out the clips of the words the stopped
-       scan dropped. The known-issues list carries it.
-     - ``make test-top-turnaround_late`` and ``make test-top-awready_late`` take the events of
-       a stopped readout out of the invariant. No test checks the clips of a stopped readout.
+     - Fixed. A stopped scan sums the counters and clip counts of the clean words it drops in
+       an adder tree and sends one loss report per pixel, and the pixel in progress starts
+       from the clip sum of its delivered words. A half that an abort leaves unread is
+       emptied by a second scan engine that starts stopped (:doc:`accumulator`, Stopped scan
+       and Empty engine). The Interface document (Events) states the rule without exception
+       apart from ECC.
+     - ``make test-accum`` (stopped scan, empty phases and empty engine, every loss report
+       against the testbench's record of the increments). ``make test-top-turnaround_late``,
+       ``make test-top-awready_late``, ``make test-top-abort``, ``make test-top-abort_phases``
+       and ``make test-top-abort_close`` check for every pixel that accepted events equal
+       delivered counts plus ``LOSS``
    * - R31
      - After a processing deadline the gap can hold two jobs for the scan engine, a fine job
        whose scan is stopped at once and the peak search of the frame that just ended. A

@@ -164,21 +164,24 @@ events of one cycle on the same counter both count, and their order is free.
 An accepted event can still be lost inside the block when a lane's queue is full. Such a
 loss is counted in ``DROPPED`` and in the pixel's ``LOSS`` counter, and raises the
 ``LANE_DROP`` event. Increments that a saturated counter cannot hold are also added to the
-pixel's ``LOSS`` counter, once per frame and half, when the histogram is read out. So for
-every pixel, accepted events equal histogram counts plus ``LOSS``. The limit is stated
-under `Bank conflicts`_.
+pixel's ``LOSS`` counter, once per frame and half, when the histogram is read out. The limit
+is stated under `Bank conflicts`_.
+
+Every word of a half is read out, or discarded, exactly once before the half takes events
+again. A word that a readout cut short by a deadline or an abort does not deliver, and every
+word of a half that an abort or a frame ended out of its coarse phase leaves unread, adds its
+four counters and its clip count to its pixel's ``LOSS``. So for every pixel, accepted
+events equal the delivered histogram counts plus ``LOSS``. For example, a fine bin of the
+default build that took 8,998 events holds 4,095 of them and has clipped 4,903. When the
+estimation is cut before that word is delivered, the word adds 8,998 to ``LOSS``. When the
+word was delivered before the cut, only its 4,903 clipped increments are added.
 
 ``LOSS`` counts only trusted values. A histogram word that is found uncorrectable, or with
 an address error, while an increment is applied starts again from zero, counters and clip
 count, before the increment is added. A word that the readout finds with such an error is
-read out with its counters as read, but its clip count is not added to ``LOSS``. So a pixel's ``LOSS`` holds its drops
-and the clips of words read clean, and an uncorrectable word adds nothing to it. Such a
-pixel's record is flagged with cause ECC, and the invariant above does not hold for it.
-
-A readout cut short by a deadline or an abort is the other exception. Its half is still read
-and cleared, but no clip report is sent from the pixel in progress at the stop on, so the clip
-counts of those pixels in that half are not added to ``LOSS`` and the invariant does not hold
-for them either.
+read out with its counters as read, but its clip count is not added to ``LOSS``, and a
+discarded word with such an error adds nothing. Such a pixel's record is flagged with cause
+ECC, and the rule above holds for it only with that word left out.
 
 Shot markers
 ------------
@@ -1008,9 +1011,9 @@ Where requests meet
    * - Accumulation and scan on one bank
      - Accumulation goes first, but the scan gets at least one slot in every 16 cycles of
        each bank. The scan reads only a drained half, so it always sees final counts.
-   * - Accumulation into a half that is being cleared
-     - Cannot happen: events for that half are rejected (``REJ_PHASE``) until the clear
-       ends.
+   * - Accumulation into a half that is being cleared or emptied
+     - Cannot happen: events for that half are rejected (``REJ_PHASE``) until the clear or
+       empty ends.
    * - APB read of a per-pixel table against a hardware update of the same entry
      - The read returns the value before or after the update, never a mix. For ``LOSS``
        two drop reports and a clip report in one cycle all count.

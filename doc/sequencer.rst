@@ -101,6 +101,11 @@ check and its busy flag for one or two cycles, so one quiet cycle is not enough.
 job starts the scan and its consumer in the same cycle, or the clear engine when nobody will
 read the half. ``drain_o`` stays high until that start.
 
+After the power-up clear every clear command is sent with ``clear_cmd_o.empty`` set. The
+accumulator then empties the halves instead of only writing zeros. It reads every word and
+sends the counters and clip counts of the clean ones to ``LOSS`` (:doc:`accumulator`, Empty
+engine), so the events of a half that nobody reads are counted as lost rather than wiped.
+
 A half is free when it has no job and no scan or clear is running on it. ``phase_o.accept``
 is high only in the coarse and fine phases and only while the phase's half is free. Events
 that arrive while it is low are rejected and counted as outside a phase.
@@ -111,7 +116,8 @@ the older one go first. A job whose consumer is still busy does not hold the eng
 example, at a gap start the fine job of the previous frame may still wait for a late run of
 the fine estimator, and the peak job of the new gap then takes the engine as soon as half 0
 is drained. The clear engine is separate and can run on one half while the other is
-scanned, never on a half that is being scanned.
+scanned, never on a half that is being scanned. An empty shares the banks' scan ports with
+the scan, which goes first, so an estimation that is under way does not hold it back.
 
 A fine job can still take the engine first at a gap start, when the estimator becomes free
 before half 0 is drained. Its deadline is then already due (see `Processing deadline`_) and
@@ -170,7 +176,7 @@ degraded frame at its end.
 A marker can skip more than one boundary. Skipping the gap starts the peak search late and
 cuts it at once. A frame that ends straight out of its gap has no fine data, so its search
 is cut and nothing is estimated. A frame that ends straight out of its coarse phase has no
-search either, and half 0 is cleared before the next frame accepts events. If a marker lands
+search either, and half 0 is emptied before the next frame accepts events. If a marker lands
 at or beyond index ``T + C``, it would fall outside the next frame's coarse phase. The old
 grid is then given up, and the next frame starts at this marker with ``s0 = seq``.
 
@@ -221,8 +227,11 @@ good marker are rejected.
    * - fine
      - In addition, half 1 is drained and cleared.
 
-The next frame starts at the first marker after all these clears have finished, if the
-block is enabled. An estimation of the previous frame that is already under way continues.
+A clear after the power-up clear empties its half as described under `Halves and drain`_.
+On an idle port a half that an abort in the coarse phase leaves is free again at most 2,600
+cycles after the drain (2,571 measured, :doc:`accumulator`, Empty engine). Beside a running
+scan the empty takes longer. The next frame starts at the first marker after all
+these clears have finished, if the block is enabled. An estimation of the previous frame that is already under way continues.
 Its deadline is the gap start of the next frame. If none follows, it ends on its own. A
 marker that arrives while no frame runs has its ``jump`` flag ignored and can start a frame.
 

@@ -206,12 +206,17 @@ Accepted events equal counts plus losses
    the sum of the delivered counts and clip counts plus the events dropped for that pixel
    and half. In a test that allows no loss the drops must be zero, and more counts than
    accepted events always fail. Each clip report must equal the clip counts of the words
-   just scanned. At the end every pixel's ``LOSS`` counter must equal its clip reports plus
-   its drops, every accepted event must have been scanned, and ``ACCEPTED``, ``DROPPED``
-   and every ``REJ_*`` counter must equal the testbench's counts. The directed tests also
-   check the invariant as the host sees it: for every pixel the accepted events equal the
-   scanned counts plus the pixel's ``LOSS`` register, apart from events of a half that an
-   abort cleared. A drop is a lost event. An increment that a saturated counter cannot hold
+   just scanned. A readout stopped by a deadline or an abort, and an empty after an abort,
+   send loss reports for the pixels they did not deliver in full. When the half takes
+   events again and at the end of the test, the events those readouts left undelivered
+   (less the counters delivered for the pixel in progress) are balanced against their
+   reports. At the end every pixel's ``LOSS`` counter must equal its clip and loss reports
+   plus its drops, and ``ACCEPTED``, ``DROPPED`` and every ``REJ_*`` counter must equal the
+   testbench's counts. Every test then checks the invariant as the host sees it: for every
+   pixel the accepted events equal the delivered counts plus the pixel's ``LOSS`` register,
+   and only the events of a scan flagged with an uncorrectable or address error are left
+   out. A monitor in ``bmb_tb_top.sv`` also checks that no ``LOSS`` read returns less than
+   the read before it. A drop is a lost event. An increment that a saturated counter cannot hold
    is a clip, which ``LOSS`` counts too, and the figures report the two apart.
 
    The ECC campaigns (``test-top-inject_single``, ``test-top-inject_double``,
@@ -431,9 +436,9 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        frames with every checker, and one record with cause sequence for every pixel of the
        timed-out frame. Events are held off 16 cycles either side of the timeout, so its
        exact cycle is not judged.
-     - ``STATUS.IDLE`` at most 4,112 cycles after the last marker: the timeout, the clear
-       of half 0 (at most the 2,048 cycles of the power-up clear) and 64 cycles for the
-       drain and the read (:doc:`sequencer`, Abort)
+     - ``STATUS.IDLE`` at most 4,664 cycles after the last marker: the timeout, the empty
+       of half 0 (at most 2,600 cycles) and 64 cycles for the drain and the read
+       (:doc:`sequencer`, Abort)
    * - ``test-top-watchdog``
      - ``WATCHDOG`` of 4 cycles from coarse shot 60 to the fine start, so the peak search
        gives up pixels at the edges of its scan, and 300 cycles otherwise, so the
@@ -648,8 +653,8 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        1's gap start and its processing deadline at frame 2's gap start. Frame 1's fine job
        then starts with its own deadline due while frame 2's peak search also needs the scan
        engine. ``TURNAROUND`` is read in the fine phases of frames 1 and 2. The events that
-       the two stopped scans clear unread are taken out of the invariant, apart from the
-       clips of the clip reports those scans still send
+       the two stopped readouts do not deliver reach ``LOSS`` through their loss reports,
+       and the invariant is checked for every pixel with nothing taken out
      - :doc:`sequencer` (Deadlines, Processing deadline): ``TURNAROUND`` at most 16,384
        after both gaps, every record of frame 1 with cause deadline, 128 records per frame
        and the ring plus the drop counters equal to them, frames 2 and 3 estimated in full
@@ -896,7 +901,7 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        to 168 (``T + C``) across the wrap, frame 3 from fine index 90 to 167, frame 5 from
        coarse index 40 or later to 109 and frame 7 from coarse index 10 or later to 178. A
        skip out of the coarse phase waits for the previous frame's last record, and the lanes
-       rest for three shots after it while half 0 is cleared. Frames 3 and 8 lose one more
+       rest for four shots after it while half 0 is emptied. Frames 3 and 8 lose one more
        marker each (Not covered below).
      - :doc:`sequencer` (Lost markers, Deadlines): frames 3 and 8 start at their jump marker
        and frame 4 at ``s0 + T`` in its last coarse shot, with ``STATUS`` read at indices 63
@@ -1034,10 +1039,10 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        the queue empty
      - as specified
    * - ``test-top-marker_timeout``
-     - ``irq_o`` high 2,005 cycles and ``STATUS.IDLE`` 3,038 cycles after the last marker,
+     - ``irq_o`` high 2,005 cycles and ``STATUS.IDLE`` 4,584 cycles after the last marker,
        ``EVENT_STATUS`` 0x1000 and one MARKER_TIMEOUT vector, 128 records with cause
        sequence for the timed-out frame
-     - at most 4,112
+     - at most 4,664
    * - ``test-top-clip_fine``
      - pixel 9: 2,844,000 accepted, 8,190 counts, ``LOSS`` 2,835,810, of which 139,905
        clipped in the coarse phase and 2,695,905 in the fine phase, no drop
@@ -1721,9 +1726,9 @@ when the frame is handed to the estimator or when its last record leaves, so
 ``test-top-awready_late`` does not judge how many of the stalled run's records get into
 the result store before its processing deadline (:doc:`result_store` gives about 40), only
 that those dropped at the record queue are the run's last ones. It prints
-``DEADLINE_MISSES`` without judging it. The events of a half whose scan a deadline stopped
-leave the invariant two shots before the end of the next gap, by which time the half has
-been cleared. The testbench does not see the clear itself.
+``DEADLINE_MISSES`` without judging it. The testbench does not see the clear of a stopped
+readout itself, only its loss reports, so those are balanced when the half takes events
+again and not one by one.
 
 The marker tests leave two outcomes open. :doc:`sequencer` (Lost markers) gives the shots
 lost at a frame end from index ``T`` on to the new frame, but after a re-grid the new frame
@@ -1731,8 +1736,9 @@ starts at the marker itself, so those shots lie before its first marker, and :do
 (Records) defines DEGRADED as a lost shot of the frame. Both models count them for the new
 frame. ``test-top-regrid`` loses one more marker inside each re-grid frame, so the flag of a
 frame degraded only by shots before its re-grid is not judged. After a skip out of the coarse
-phase the next frame takes no event until half 0 is cleared, and no bound is given for that
-clear, so the lanes rest for three shots and the first cycle that accepts is not judged.
+phase the next frame takes no event until half 0 is emptied, and the bound of
+:doc:`sequencer` (Abort) holds only on an idle port, so the lanes rest for four shots and the
+first cycle that accepts is not judged.
 
 The injection tests judge syndromes the same way. The column of a data bit is measured on
 the encoder, as the difference of the stored codes of two normal writes that differ in

@@ -225,7 +225,8 @@ package bmb_pkg;
     logic [TagBits-1:0] tag;
   } inc_req_t;
 
-  // Accumulator to ingress: a pixel's summed clip count, once per scanned pixel
+  // Accumulator to ingress: a pixel's loss amount for one readout of a half, the clip counts
+  // of its clean words plus the counters of clean words that a stopped readout discarded
   typedef struct packed {
     logic [PixelBits-1:0] pixel;
     logic [ClipSumBits-1:0] count;
@@ -238,8 +239,11 @@ package bmb_pkg;
     logic stop;
   } scan_cmd_t;
 
+  // With empty set the halves are read and their counters go to LOSS, without it (power-up)
+  // they are only written to zero
   typedef struct packed {
     logic start;
+    logic empty;
     logic [1:0] halves;
   } clear_cmd_t;
 

@@ -433,6 +433,7 @@ module bmb_seq
       end
       clear_cmd_q.start <= |launch_clear;
       if (|launch_clear) begin
+        clear_cmd_q.empty  <= cleared_q;
         clear_cmd_q.halves <= launch_clear;
       end
       peak_start_q <= launch_peak;
