@@ -1,24 +1,5 @@
 // LOSS of a histogram readout cut short by its deadline (Interface specification, Events)
 
-  // Clip reports of pixels that a stopped readout discards have no scanned pixel behind them.
-  // While the cut is open we let such a report through the scoreboard unchecked, because
-  // the test compares LOSS with the accepted events itself.
-  bit cut_window;
-  int unsigned cut_reports;
-
-  task automatic watch_cut_clips();
-    forever begin
-      @(negedge clk);
-      if (cut_window && u_dut.u_tb_chan_mon.clip_valid) begin
-        int pixel = int'(u_dut.u_tb_chan_mon.clip.pixel);
-        if (pixel < int'(Cfg.Pixels) && sb.clip_expected[pixel].size() == 0) begin
-          sb.clip_expected[pixel].push_back(u_dut.u_tb_chan_mon.clip.count);
-          cut_reports++;
-        end
-      end
-    end
-  endtask
-
   // Frame 0: a target on every pixel gives each a window, so the estimation takes its full
   // time, and in the fine phase both lanes put every cycle into one fine bin of the last
   // pixel's window 0. Frame 1's coarse phase is shorter than frame 0's estimation, so its gap
@@ -48,9 +29,6 @@
     scene_every_pixel(1.0, 1.5);
     spad.targets[pixel].delete();
     spad.add_target(pixel, 4321.0, 3.0);
-    fork
-      watch_cut_clips();
-    join_none
     first_marker = markers.sent + 1;
     start_frames();
 
@@ -74,11 +52,9 @@
     wait_frame_index(1, 0);
     fine_accepted = sb.pending[1][pixel];
     wait_frame_index(1, coarse);
-    cut_window = 1'b1;
     wait_frame_index(1, coarse + Gap - 1);
-    cut_window = 1'b0;
-    $display("FIGURE loss_cut pixel %0d window base %0d, fine events accepted %0d, readout of half 1 stopped at pixel %0d, clip reports of discarded pixels %0d",
-             pixel, base, fine_accepted, sb.scan_next_pixel[1], cut_reports);
+    $display("FIGURE loss_cut pixel %0d window base %0d, fine events accepted %0d, readout of half 1 stopped at pixel %0d",
+             pixel, base, fine_accepted, sb.scan_next_pixel[1]);
     if (fine_accepted <= counter_max)
       fail($sformatf("only %0d events in one fine bin, the counter (%0d) does not saturate",
                      fine_accepted, counter_max));
@@ -87,7 +63,6 @@
                      pixel));
       return;
     end
-    sb.void_scanned_half(1);
 
     run_frames(1);
     stop_frames();

@@ -59,7 +59,6 @@
 
     // The scoreboard rejects from the next rising edge on
     while (cycle + 1 < first_rejected) @(negedge clk);
-    sb.frame_aborted(PhaseCoarse);
     sb.frames.timeout_abort();
     cycles(200);
 

@@ -1443,6 +1443,7 @@
       "ring_rearm_disable": test_ring_rearm_disable();
       "sweep_queued": test_sweep_queued();
       "maint_throughput": test_maint_throughput();
+      "ecc_pair": test_ecc_pair();
       "loss_cut": test_loss_cut();
       "marker_reset_edge": test_marker_reset_edge();
       "maint_row_high": test_maint_row_high();
