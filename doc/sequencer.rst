@@ -209,7 +209,8 @@ after a write that lowers the limit below the count. For example, a limit of 9,0
 to 1,900 when the last marker is 2,631 cycles old aborts the frame in the cycle after the
 write takes effect. While the limit is 0 the count is held at 0, so a timeout turned on from
 0 counts from the write. Events presented from ``MARKER_TIMEOUT`` + 1 cycles after the last
-good marker are rejected.
+good marker are rejected. After a write that lowers the limit below the count, events are
+rejected from the cycle before the write's access phase on.
 
 .. list-table::
    :header-rows: 1

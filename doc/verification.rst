@@ -540,11 +540,6 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
      - PSLVERR on the three refused starts and on the enable, ``SELFTEST_STATUS`` DONE with
        every pass bit, the SELF_TEST event and vector, entries 0 and 1 EMPTY and every other
        entry as the model holds it (:doc:`interface`, Self-test)
-   * - ``test-top-selftest_sweep``
-     - On the idle block with ``TS_PRESCALE`` 0, 21 self-tests whose GO access phase ends 70
-       to 50 cycles before the timestamp crosses a multiple of 32,768
-     - ``SELFTEST_STATUS`` 0x0000_3F02, and per run ``SWEEPS`` +1, ``SWEEP_MARKED`` +0 and
-       ``TABLE_UNCORRECTABLE`` +1 (:doc:`result_store`, Wrap sweep)
    * - ``test-top-selftest_timeout``
      - On the idle block after reset, with every assertion of the design on: two self-tests
        with the table answers held back from the self-test (``u_regs.u_selftest.lg_rsp_valid_i``
@@ -725,8 +720,8 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        and 9,000 lowered to 1,900 2,631 cycles after the last marker
      - :doc:`sequencer` (Abort): with 4,000 and 1,900 an event 1 cycle before the timeout
        accepted and events from 1 cycle after it rejected. With the lowering below the
-       pause an event in the write's access phase accepted and events from 4 cycles after it
-       rejected. ``ACCEPTED`` and ``REJ_PHASE`` as the testbench has them, ``STATUS`` idle
+       pause an event two cycles before the write's access phase accepted and events from
+       the cycle before it rejected. ``ACCEPTED`` and ``REJ_PHASE`` as the testbench has them, ``STATUS`` idle
        and MARKER_TIMEOUT set after each, one record with cause sequence per pixel of the
        three frames
    * - ``test-top-selftest_sweep``
@@ -777,6 +772,40 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        ``ECC_UNCORRECTABLE`` up by one each, both status bits with one vector each, the log
        holding the double-bit event with its bank, row, pixel and frame, the pixel's context
        and record cause ECC, every record exact
+   * - ``test-top-loss_cut``
+     - Default and small builds. A target on every pixel, frames of 6, 9 and 4 shots (3, 9
+       and 4 shots of 500 cycles in the small build). In frame 0's fine phase both lanes
+       carry the last pixel in one fine bin of its window 0 in every cycle, and frame 1's gap
+       start stops the readout of half 1 before it reaches that pixel
+     - :doc:`interface` (Events): ``LOSS`` of the last pixel equals its events of the
+       discarded half plus the clips and drops of its delivered halves, and accepted events
+       equal delivered counts plus ``LOSS`` for every pixel
+   * - ``test-top-marker_reset_edge``
+     - A good marker sampled at the rising edge that ends the internal reset, then one frame,
+       with every assertion on
+     - :doc:`interface` (Reset): the marker ignored, ``SHOTS_LOST`` 0 after a first marker two
+       sequence numbers later, no assertion
+   * - ``test-top-reset_edge_markers``
+     - A good and a bad marker each presented in the last cycle of reset, then a good one in
+       the first cycle after it
+     - :doc:`interface` (Reset): no shot and no ``MARKER_PARITY`` from the markers at the
+       edge, one shot from the marker after it
+   * - ``test-top-small-maint_row_high``
+     - Small build. A word written to bank 5 row 0x64, then a maintenance read with
+       ``MAINT_ADDR`` ROW 0x164
+     - :doc:`accumulator` (Maintenance port): row 0x64's word, DONE and a zero syndrome, no
+       assertion
+   * - ``test-top-peak_watchdog_one``
+     - ``WATCHDOG`` 1 from the gap start to the fine start of three frames of 16, 16 and 4
+       shots
+     - :doc:`peak` (Watchdog): every pixel one context per frame, given up or as the model
+       says, one record each, no assertion
+   * - ``test-top-peak_give_up_ahead``
+     - ``WATCHDOG`` 1 from the gap start, in three frames, the scan held 0, 40 and 400 cycles
+       at its start inside the block, so that the search gives up pixels ahead of the scan
+       (all of them in the third frame)
+     - :doc:`peak` (Watchdog): one entry per pixel, every entry not given up as the model
+       says, every record checked
    * - ``test-top-resets``
      - Reset alone while markers and both lanes keep running: in the coarse phase, in the gap
        with the search running, in the fine phase, in the coarse phase with the previous
@@ -1708,8 +1737,7 @@ Not covered
 The 10,000-pixel accuracy run belongs to the fine estimator's testbench and is not run at
 the top level. The ECC campaign judges the error log by its first event only, because a
 frame holds one fault per pixel. The exact cycle at which the marker timeout ends the phase
-is judged by ``test-top-marker_timeout_lower``, and only there. After a write that lowers
-the timeout below the pause, the abort is judged to within 4 cycles.
+is judged by ``test-top-marker_timeout_lower``, and only there.
 
 Three of the newer tests reach their case in a way worth knowing. The scan never pauses
 inside a pixel during the peak search, because the gap has no traffic on the banks, so

@@ -1,9 +1,9 @@
 // MARKER_TIMEOUT written during a marker pause, and the exact edge of a timeout
 
   localparam int unsigned PauseShot = 5;
-  // A write that lowers the timeout below the pause must abort within this many cycles of
-  // its access phase, because the phase goes idle at once (Frame sequencer, Abort)
-  localparam int unsigned LowerAbortBound = 4;
+  // A write that lowers the timeout below the pause aborts at once, and events are rejected
+  // from the cycle before its access phase on (Frame sequencer, Abort)
+  localparam int unsigned LowerRejectLead = 1;
 
   // One event on lane 0 at the rising edge of this cycle
   function automatic void pause_event_at(longint unsigned edge_cycle);
@@ -37,8 +37,8 @@
       last_accepted = last_marker + written - 1;
       first_rejected = last_marker + written + 1;
     end else begin
-      last_accepted = last_marker + write_after;
-      first_rejected = last_marker + write_after + LowerAbortBound;
+      first_rejected = last_marker + write_after - LowerRejectLead;
+      last_accepted = first_rejected - 1;
     end
     directed_lanes.delete();
     pause_event_at(last_marker + 1);
@@ -48,18 +48,21 @@
     pause_event_at(first_rejected + 1);
     pause_event_at(first_rejected + 50);
 
-    if (written != 0) begin
-      write_at(last_marker + write_after - 1, "MARKER_TIMEOUT", written);
-      access = apb.last_setup_cycle + 1;
-      sb.shadow_update("MARKER_TIMEOUT", written, 0);
-      if (cycle != access || access != last_marker + write_after)
-        fail($sformatf("%s: MARKER_TIMEOUT access phase at cycle %0d, PREADY seen at %0d, planned %0d",
-                       what, access, cycle, last_marker + write_after));
-    end
-
-    // The scoreboard rejects from the next rising edge on
-    while (cycle + 1 < first_rejected) @(negedge clk);
-    sb.frames.timeout_abort();
+    // The scoreboard rejects from the next rising edge on, which can fall inside the write
+    fork
+      if (written != 0) begin
+        write_at(last_marker + write_after - 1, "MARKER_TIMEOUT", written);
+        access = apb.last_setup_cycle + 1;
+        sb.shadow_update("MARKER_TIMEOUT", written, 0);
+        if (cycle != access || access != last_marker + write_after)
+          fail($sformatf("%s: MARKER_TIMEOUT access phase at cycle %0d, PREADY seen at %0d, planned %0d",
+                         what, access, cycle, last_marker + write_after));
+      end
+      begin
+        while (cycle + 1 < first_rejected) @(negedge clk);
+        sb.frames.timeout_abort();
+      end
+    join
     cycles(200);
 
     reg_read("ACCEPTED", accepted);
