@@ -1200,8 +1200,7 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        the other 126 unchanged, GO refused while enabled and during a frame
      - :doc:`interface`, Self-test
    * - ``test-top-selftest_sweep``
-     - 21 of 21 runs 0x0000_3F02, each sweep in its planned cycle while the self-test was
-       busy, ``SWEEP_MARKED`` +0 and ``TABLE_UNCORRECTABLE`` +1 in every run
+     - 21 of 21 runs 0x0000_3F02, ``STATUS.IDLE`` high after each
      - :doc:`registers`, Self-test
    * - ``test-top-inject_single``
      - 234 flips (3 columns of 39 bits, coarse and fine half), 186 in data or check bits:
@@ -1694,26 +1693,7 @@ its stimulus, the expected and the seen result and the section that decides it. 
 still runs and prints its figures and its failure, but does not fail the run. A listed test
 that passes prints a note that it should be taken off the list.
 
-Two runs are listed at present. Each fails on the design of this release as the table
-shows, and passes once the design meets the section named.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 30 24 24
-
-   * - Target
-     - Stimulus
-     - Expected
-     - Seen
-   * - ``test-top-loss_cut``, ``test-top-small-loss_cut``
-     - A target on every pixel, frames of 6, 9 and 4 shots (3, 9 and 4 shots of 500 cycles in
-       the small build). In frame 0's fine phase both lanes carry the last pixel in one fine
-       bin of its window 0 in every cycle (9,000 events, 4,000 in the small build). Frame 1's
-       gap start stops the readout of half 1 at pixel 105 (28 in the small build).
-     - ``LOSS`` of the last pixel equals its events of the discarded half, and accepted
-       events equal delivered counts plus ``LOSS`` for every pixel (:doc:`interface`,
-       Events)
-     - ``LOSS[127]`` 0 against 9,000 (``LOSS[31]`` 0 against 4,000)
+No test is listed at present.
 
 Three tests were written from the design review of this release before the fixes they
 check and failed on the design of that time:

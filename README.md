@@ -174,7 +174,7 @@ target that measured it.
 | Every pixel of an aborted frame gets one record | 6 aborts (backward and forward jumps in each phase), 768 records with cause sequence, both invariants exact across them | `make test-top-abort_phases` |
 | Disable in each phase finishes the last frame | every pixel of the last frame gets one record, the tail ends 16,000 to 18,000 cycles after the end marker; exact records after a calibration change and a self-test | `make test-top-disable_phases` |
 | A stream on one bank loses only counted events and the previous estimation meets its deadline | 109,030 of 144,000 events dropped, all counted; no deadline missed | `make test-top-single_bank` |
-| Self-test | every pass bit set in 176 cycles on an idle block. An answer held back ends it after 8,192 cycles of its step with TIMEOUT and STEP (0x0000_0006 in a maintenance step, 0x0006_0706 in a table step); the late answer is dropped, a late write of a maintenance step keeps its fault, and the next self-test passes, with every design assertion on. Started at each of the 21 cycles from 70 to 50 before a wrap sweep at `TS_PRESCALE` 0, it reads 0x0000_3F02 every time and the sweep marks nothing | `make test-top-selftest`, `make test-top-selftest_timeout`, `make test-top-selftest_sweep` |
+| Self-test | every pass bit set in 176 cycles on an idle block. An answer held back ends it after 8,192 cycles of its step with TIMEOUT and STEP (0x0000_0006 in a maintenance step, 0x0006_0706 in a table step); the late answer is dropped, a late write of a maintenance step keeps its fault, and the next self-test passes, with every design assertion on. Started at each of the 21 cycles from 70 to 50 before a wrap sweep at `TS_PRESCALE` 0, it reads 0x0000_3F02 every time | `make test-top-selftest`, `make test-top-selftest_timeout`, `make test-top-selftest_sweep` |
 | Lost markers move no phase boundary | lost markers at every frame boundary, two and three in a row, across the sequence wrap and with re-grids: every record exact with the degraded flag of its frame, both invariants exact, `SHOTS_LOST` and `DEGRADED_FRAMES` as the model has them | `make test-top-lost_markers`, `make test-top-marker_wrap`, `make test-top-regrid` |
 | Corner cases in the small and wide builds | a return in the first and the last coarse bin, two targets in one coarse bin, a saturated retroreflector bin with 10-bit and 14-bit counters and its clip count, an ECC error during the peak search: every record exact against the model, both invariants exact | `make test-top-small-corners` and the `small-` and `wide-` forms of `corners`, `two_bin`, `clip_fine`, `ecc_mid_search` |
 | 450 MHz in ASAP7 (slow corner, before placement) | met: worst setup slack +221.7 ps (a bank's address error flag into the accumulator's error counters), 0 failing endpoints of 47,237; every path of the result store at least +363.1 ps after its two timing fixes (+74.9 ps before); every output from a flop; 359,042 cells, 128,038 um^2 with 27 macros; worst slack and cells of every unit in the report | `make synth` |
@@ -192,13 +192,6 @@ decision (see the fine estimator's Testbench files section). The range must stil
 
 ## Known issues
 
-- Three top-level tests fail against this design and are listed in `TB_TOP_KNOWN_FAIL`
-  (Verification document, Known failures). `make test-top-fine_give_up`: after estimator
-  watchdog give-ups during a slow scan, later pixels are estimated from other pixels' words
-  and an estimator assertion stops the run. `make test-top-marker_timeout_lower`: a
-  `MARKER_TIMEOUT` write below the time already spent without a marker does not abort the
-  frame. `make test-top-selftest_sweep`: a self-test started 57 to 64 cycles before a wrap
-  sweep reads 0x0000_3702.
 - A stream constructed to put two distinct words per cycle into one histogram bank loses
   events, because a one-port bank cannot serve four accesses per cycle. Every loss is
   counted, so the per-pixel invariant holds (675,991 of 900,000 dropped in
