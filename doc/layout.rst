@@ -371,6 +371,75 @@ The worst setup paths at the slow corner run from the step counter of ``bmb_peak
 into the partial products of its squaring multiplier. The worst hold paths are scan word
 inputs into the low-bin register and the stages of the expectation multiplier.
 
+The accumulator bank
+~~~~~~~~~~~~~~~~~~~~
+
+Measured with ``make pnr UNIT=bmb_accum_bank NUM_CORES=4`` on the bank of this release,
+with its injection hit registered and under the present port budgets, at 30% utilization.
+The machine was shared with simulator builds, so the wall time is only a guide. Detailed
+routing started from 2,309 violations and ended with none. The layout is not clean,
+because hold is missed at both corners.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - ``bmb_accum_bank``
+     - Unit
+   * - Unrouted signal nets
+     - 0 of 9,590
+     -
+   * - Violations after detailed routing
+     - 0
+     -
+   * - Worst setup slack, slow corner (WC)
+     - 236.8
+     - ps
+   * - Worst hold slack, slow corner (WC)
+     - −21.0 (12 endpoints, total −114.7)
+     - ps
+   * - Worst setup slack, fast corner (BC)
+     - 656.4
+     - ps
+   * - Worst hold slack, fast corner (BC)
+     - −1.4 (1 endpoint)
+     - ps
+   * - Endpoints
+     - 1,305
+     -
+   * - Cells after synthesis
+     - 8,421
+     -
+   * - Standard cells after routing (without fill, decap and tap cells)
+     - 9,304
+     -
+   * - Standard cell area after routing
+     - 1,254.6
+     - µm²
+   * - SRAM macros
+     - 3 (``fakeram7_2048x39``)
+     -
+   * - Core
+     - 173.7 × 216.8 (30.3% used)
+     - µm
+   * - Pins with a minimum and a maximum delay
+     - 487 of 487 (``clk_i`` aside)
+     -
+   * - Peak memory (detailed routing)
+     - 12.1
+     - GB
+   * - Wall time of the flow
+     - 1 h 09 min
+     -
+
+The worst setup paths at the slow corner run from output flops to ``busy_o`` and ``ecc_o``.
+The grants from ``maint_row_i`` are no longer among them. The hold misses are inputs
+(``maint_check_i``, ``maint_data_i`` and ``inject_flip_i``) into the write data pins
+``wd_in`` of the macros. Hold was repaired after clock tree synthesis, and the repair after
+global routing is skipped (``SKIP_INCREMENTAL_REPAIR``), so these paths lost their last
+picoseconds in routing.
+
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
@@ -384,22 +453,6 @@ machine, and at most two run at once. They are in ``PNR_UNITS`` and run with
 
    * - Unit
      - State
-   * - ``bmb_accum_bank``
-     - Three runs. The first, at 40% utilization, was stopped after 68 minutes of detailed
-       routing with 1,406 violations left, at 8.8 GB. The second, at 30% and two cores, was
-       killed by the kernel for lack of memory at 10.1 GB in the first routing pass, while
-       simulator builds shared the 24 GB machine. The third, at 30% and four cores, routed
-       in 35 minutes of flow time: 0 unrouted nets of 9,628 and 0 violations after detailed
-       routing (2,194 after its first pass), 9,335 standard cells (1,264.9 µm²) and the
-       three macros on a core of 173.6 × 216.8 µm, at a peak of 10.8 GB. Hold is met at both
-       corners (+72.1 ps WC, +31.1 ps BC) and setup at the fast corner (+459.6 ps), but one
-       endpoint misses setup at the slow corner by 38.7 ps. It is the path from the input
-       ``maint_row_i`` to the output ``inject_hit_o``, which crosses the bank without a flop,
-       so the two port budgets leave it 40% of the period. The next paths are from
-       ``maint_row_i`` to ``maint_grant_o`` (+133.8 ps) and ``scan_grant_o`` (+206.5 ps). The
-       fix is to register the injection hit, which moves it a cycle, and it was not made in
-       this release. ``make gate-reset UNIT=bmb_accum_bank`` on this layout: 17 of 20
-       outputs X before reset, all 20 (242 bits) known four cycles after it.
    * - ``bmb_fine`` (small build)
      - One run at two cores, killed by the kernel for lack of memory at 8.2 GB in the first
        detailed routing pass (1,547 violations at 40% of the pass).
