@@ -137,6 +137,7 @@ need eqy and SymbiYosys.
 | `make mutant-proofs` | the equivalence proofs behind waived test bugs, `dv/mutants/proofs/`, side by side |
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 450 MHz (outside CI) |
 | `make pnr` | layout of each unit through routing, checked at the slow and the fast corner (`UNIT=<module>` for one, outside CI) |
+| `make port-paths` | each unit's paths from an input port to an output port that pass no flop, which get port budgets of their own in `syn/bmb_tcspc.sdc` (`UNIT=<module>` for one, outside CI) |
 | `make gate-reset` | the routed netlist of a laid-out unit in Icarus from all-X state through reset (outside CI) |
 | `make gate-sim` | the netlist of `make synth` runs `test-top-smoke` in Verilator with the ASAP7 cell models and the testbench's SRAM models (`make gate-sim-rtl`: the same gate testbench on the RTL; outside CI) |
 | `make gate-reset-top` | the netlist of `make synth` in Icarus from all-X state through reset, every control output known afterwards (outside CI) |
