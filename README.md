@@ -208,6 +208,23 @@ decision (see the fine estimator's Testbench files section). The range must stil
 - A write response that never comes halts the ring with cause timeout, and the ring then
   waits for that response at every re-arm (`STATUS.RING_REARM`), so only a reset of the
   block and the interconnect brings it back. Records meanwhile are dropped and counted.
+- A watchdog record of the fine estimator waits until every word of its pixel that is
+  still being written has arrived, so with a scan that delivers a word every cycle the
+  give-up comes as late as the pixel's last word. The records are right. Seen in a probe of
+  the unit testbench, not covered by a committed test.
+- When the fine estimator's last record leaves while the scan still delivers words of
+  given-up pixels, the estimator drops them until its next start. The record job of an
+  aborted frame can start in that time (`bmb_seq_jobs` waits for the estimator, not for the
+  scan), and its start ends the drop, so the rest of that scan waits until the next gap start
+  stops it and its words go to `LOSS`. This follows from reading the RTL. Whether the
+  sequencer reaches it, and that it recovers so, was not checked by a test.
+- An emptied half is free again within 2,600 cycles on an idle port (2,571 measured for one
+  phase of the port schedule, `make test-accum`). The other 15 phases were not measured.
+- The scoreboard cannot tell the drops inside a stopped readout from its discarded counts,
+  so in the tests that allow drops a shortfall of a stopped readout's loss reports would be
+  taken as drops. Where a test compares the host's view (accepted events equal delivered
+  counts plus `LOSS` as read over APB), as `make test-top-abort_phases`, `make test-top-loss_cut`
+  and the other tests of the per-pixel totals do, the check is exact.
 - With a `WATCHDOG` limit shorter than an interconnect stall, a pixel whose record only
   waits for the record queue counts as making no progress and is given up with a watchdog
   record (Fine estimator document, Watchdog).
