@@ -440,8 +440,8 @@ The grants from ``maint_row_i`` are no longer among them. The hold misses are in
 global routing is skipped (``SKIP_INCREMENTAL_REPAIR``), so these paths lost their last
 picoseconds in routing.
 
-A second run aimed the bank's hold repair at 40 ps above zero (``HOLD_SLACK_MARGIN`` in
-``syn/config.mk``). After global routing its worst setup slack at the slow corner was
+A second run aimed the bank's hold repair at 40 ps above zero (``HOLD_SLACK_MARGIN`` = 40,
+set for that run only). After global routing its worst setup slack at the slow corner was
 −78.7 ps, on the reset input into a queue flop, because the hold buffers that the margin
 put on the reset net delay its recovery check. The kernel stopped the run for lack of memory
 at 10.6 GB in the first detailed routing pass, while the CI run shared the machine. The

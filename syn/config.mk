@@ -66,14 +66,6 @@ export CORE_UTILIZATION ?= $(or $(BMB_UTILIZATION_$(BMB_UNIT)),40)
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 
-# The bank's input ports reach the macros' write data through little logic, and hold
-# repaired to zero after clock tree synthesis came out up to 21 ps short after routing, so
-# its repair aims 40 ps above zero
-BMB_HOLD_MARGIN_bmb_accum_bank = 40
-ifneq ($(BMB_HOLD_MARGIN_$(BMB_UNIT)),)
-export HOLD_SLACK_MARGIN = $(BMB_HOLD_MARGIN_$(BMB_UNIT))
-endif
-
 # A unit has thousands of ports (bmb_regs has 4,541), more than the die edge holds at the
 # default spacing of two tracks, so pins may sit on every track
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
