@@ -8,8 +8,9 @@ SECDED-protected SRAM banks, finds two returns per pixel and writes checked, tim
 interrupt queue sit behind a 32-bit APB4 slave.
 
 Version: 1.0 release candidate. Every feature is built and no hang is known. Release 1.0
-waits for a fix of the loss count (`LOSS` is cleared only by reset), the layouts of the remaining units and a
-top-level test on the gate-level netlist (see Known issues).
+waits for a fix of the loss count (`LOSS` is cleared only by reset), the layouts of the
+remaining units (the accumulator bank misses hold by 21 ps) and a top-level test on the
+gate-level netlist (see Known issues).
 
 ```
    ev lanes x2 ──► ┌─────────┐ inc x2 ┌──────────────┐ scan words ┌───────────┐
@@ -179,8 +180,8 @@ target that measured it.
 | Lost markers move no phase boundary | lost markers at every frame boundary, two and three in a row, across the sequence wrap and with re-grids: every record exact with the degraded flag of its frame, both invariants exact, `SHOTS_LOST` and `DEGRADED_FRAMES` as the model has them | `make test-top-lost_markers`, `make test-top-marker_wrap`, `make test-top-regrid` |
 | Corner cases in the small and wide builds | a return in the first and the last coarse bin, two targets in one coarse bin, a saturated retroreflector bin with 10-bit and 14-bit counters and its clip count, an ECC error during the peak search: every record exact against the model, both invariants exact | `make test-top-small-corners` and the `small-` and `wide-` forms of `corners`, `two_bin`, `clip_fine`, `ecc_mid_search` |
 | 450 MHz in ASAP7 (slow corner, before placement) | met: worst setup slack +221.7 ps (a bank's address error flag into the accumulator's error counters), 0 failing endpoints of 47,237; every path of the result store at least +363.1 ps after its two timing fixes (+74.9 ps before); every output from a flop; 359,042 cells, 128,038 um^2 with 27 macros; worst slack and cells of every unit in the report | `make synth` |
-| Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | `bmb_accum_bank` routed with 0 unrouted nets and 0 violations, 9,335 cells and three macros, but setup −38.7 ps at the slow corner on one port-to-port path (known issues), hold +72.1 ps (WC) and +31.1 ps (BC), setup +459.6 ps (BC). `bmb_seq` of this release clean: 0 unrouted nets, 0 violations, worst setup +485.8 ps (WC) and +1,081.5 ps (BC), worst hold +28.4 ps (WC) and +17.6 ps (BC), 6,315 cells, 821 um^2. Clean layouts of earlier releases: `bmb_peak` (worst setup +319.6 ps, hold +29.1 ps) and `bmb_regs` (+564.4 ps, +37.0 ps). Not met for the other units (known issues) | `make pnr UNIT=bmb_accum_bank`, `make pnr UNIT=bmb_seq` |
-| Every output known after reset from an all-X start, gate level | whole block, netlist of `make synth`: all 6 control outputs (AXI valids and ready, `pready_o`, `pslverr_o`, `irq_o`) and all 19 outputs known 4 cycles after reset, 11 of 19 X before it; `bmb_seq` layout of this release: all 21 outputs (267 bits) known | `make gate-reset-top`, `make gate-reset UNIT=bmb_seq` |
+| Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | under unit port budgets that add up to the period on every crossing: `bmb_seq` of this release clean, 0 unrouted nets, 0 violations, worst setup +22.4 ps (WC) and +181.4 ps (BC), worst hold +20.4 ps (WC) and +17.9 ps (BC), 6,311 cells, 824 um^2. `bmb_accum_bank` with three macros routed with 0 unrouted nets and 0 violations, setup +236.8 ps (WC) and +656.4 ps (BC), but hold −21.0 ps (WC) and −1.4 ps (BC), so not clean (known issues). Clean layouts of earlier releases under the former 30% budget: `bmb_peak` (worst setup +319.6 ps, hold +29.1 ps) and `bmb_regs` (+564.4 ps, +37.0 ps). Not met for the other units (known issues). No clock uncertainty or derate in these slacks | `make pnr UNIT=bmb_seq`, `make pnr UNIT=bmb_accum_bank NUM_CORES=4` |
+| Every output known after reset from an all-X start, gate level | whole block, netlist of `make synth`: all 6 control outputs (AXI valids and ready, `pready_o`, `pslverr_o`, `irq_o`) and all 19 outputs known 4 cycles after reset, 11 of 19 X before it; `bmb_seq` layout of this release: all 21 outputs (268 bits) known; `bmb_accum_bank` layout of this release (not clean): all 20 outputs (242 bits) known | `make gate-reset-top`, `make gate-reset UNIT=bmb_seq`, `make gate-reset UNIT=bmb_accum_bank` |
 | Every deliberate test bug killed or proved equivalent, at most two waived by argument | the whole table of 39 rows in `.ci/run`: 35 killed, 2 proved equivalent in every build (M0008 by eqy, M0029 by a Yosys `sat` miter), 2 waived by argument (M0010, and M0030 in the small build only; M0030 is proved by eqy in the default and wide builds), 0 survived, 0 build errors; 2,626 s of CPU against 6,741 s in the previous release, with 20 rows now run against one run of a unit test | `make mutants`, `make mutant-proofs` |
 | 90% of lines and branches of the RTL, block and each unit, and every cover point of the test plan | block 96.9% of lines and 97.4% of branches; ingress 100.0/100.0, accumulator 97.0/99.5, peak search 100.0/100.0, fine estimator 96.3/94.2, sequencer 99.5/99.3, result store 97.0/100.0, registers 98.2/97.4 (lines/branches %, no exclusion), over all 93 tests; every cover point of the test plan hit, `cover_sweep_queued_record` once (`make test-top-sweep_queued`) | `make coverage` after `make test`, in `.ci/run` |
 | Formal proofs at small sizes: order, nothing lost or duplicated, progress | proved by induction: `bmb_fifo` (depths 1, 3 and 4), `bmb_skid`, one ingress lane (accepted equal forwarded plus dropped), the interrupt queue (order, no loss with room, LOST at a full queue) and the ring writer (pointer moves only on OKAY, no burst across 4 KB or the ring's end, AW and W beat counts agree with W allowed ahead of the AW handshake, at most four outstanding, and no response of an earlier ring moves the pointer or the sent count, with no assumption on ENABLE); the record check code as masked parities equal to the bit-serial CRC-8 for every body; the histogram bank at its smallest build (four rows, a queue of 4, 6-bit counters): the scan slot (granted in its phase, no wait of 16 cycles), the maintenance slot (the bank's share of the 24-cycle bound), the queue bookkeeping of a tracked row, the ECC path of that row, the word lemmas of the saturating add and the word properties (a scan read of the row returns every increment pushed before its grant, and counters plus clip count equal the increments pushed), by induction | `make formal` in `.ci/run`: 10 of 10 proofs passed in 45 s on eight cores (`bank` 45 s, `bank_lemma` 25 s, `bank_word` 8 s) |
@@ -231,24 +232,28 @@ decision (see the fine estimator's Testbench files section). The range must stil
 - `make synth` is synthesis and static timing before placement, with an ideal clock and no
   wire parasitics, at the slow corner only. Its +221.7 ps is the only timing figure of the
   whole block.
-- Layout (`make pnr`, unit by unit, see the Layout document): only `bmb_seq` has a clean
-  layout of this release. `bmb_peak` and `bmb_regs` have clean layouts of earlier releases.
-  The accumulator bank (`make pnr UNIT=bmb_accum_bank`, 30% utilization) is routed with
-  every net routed and no DRC violation, but one endpoint misses setup at the slow corner
-  by 38.7 ps: the path from the port `maint_row_i` to the port `inject_hit_o`, which crosses
-  the bank without a flop and so gets only 40% of the period under the port budgets. Hold
-  (+72.1 ps WC, +31.1 ps BC) and the fast corner's setup (+459.6 ps) are met, and
-  `make gate-reset UNIT=bmb_accum_bank` leaves all 20 outputs (242 bits) known. Registering
-  that flag is an RTL change that was not made in this release. Earlier runs of the bank
-  were stopped after 68 minutes of detailed routing at 40% utilization and killed for lack
-  of memory at 10 GB. `bmb_fine` at
-  the small build was killed the same way at 8 GB in its first routing pass (1,547
+- Layout (`make pnr`, unit by unit, see the Layout document). A unit laid out alone leaves
+  half the period outside each port, so the two sides of every crossing between units add
+  up to the period, and the paths that cross a unit without a flop have port budgets of
+  their own in `syn/bmb_tcspc.sdc` (`make port-paths` lists them). The slacks include no
+  clock uncertainty and no timing derate, so they hold no margin for clock jitter or
+  on-chip variation. The accumulator bank, with its injection hit now registered, routes
+  with no unrouted net and no DRC violation and meets setup (+236.8 ps WC, +656.4 ps BC),
+  but misses hold by 21.0 ps at the slow corner (12 endpoints) and 1.4 ps at the fast
+  corner, on input ports into the macros' write data (`make pnr UNIT=bmb_accum_bank
+  NUM_CORES=4`, 12.1 GB). A second run with a hold margin of 40 ps missed setup by 78.7 ps
+  on the reset input after global routing and was stopped for lack of memory at 10.6 GB in
+  detailed routing while the CI run shared the machine. `make gate-reset
+  UNIT=bmb_accum_bank` leaves all 20 outputs (242 bits) of the first layout known.
+  `bmb_seq` of this release is clean under the present budgets (`make pnr UNIT=bmb_seq`).
+  `bmb_peak` and `bmb_regs` have clean layouts of earlier releases
+  under the former 30% budget, and the peak search's RTL has changed since. `bmb_fine` at
+  the small build was killed for lack of memory at 8 GB in its first routing pass (1,547
   violations at 40%), and `bmb_result` at the small build was stopped at 13 GB, 30% into
-  its first pass with 2,792 violations, to leave memory for the CI run. These runs shared a
-  24 GB machine with simulator builds. The ingress at the small build (26,726 cells) had
-  reached detailed routing with +218.9 ps of setup slack at the slow corner after global
-  routing in an earlier run, and `bmb_regs` at the small build was not run. The block has
-  not been assembled from units.
+  its first pass with 2,792 violations, both in earlier runs and under the former budget.
+  `bmb_regs` and `bmb_ingress` at the small build were not run in this release. The block
+  has not been assembled from units, and the glue of `bmb_tcspc` and the logic of
+  `bmb_accum` outside its banks belong to no laid-out unit, so no budget covers them.
 - No test has passed on a gate-level netlist of the whole block yet. Verilator 5.052 does
   not get through its front end on either netlist within the hour. On the 359,042-cell
   netlist of `make synth` it was still there after 57 minutes of CPU (4.3 GB), and on the
