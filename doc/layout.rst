@@ -452,8 +452,8 @@ release.
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
-The other units have no clean layout of this release. Each run takes hours on a shared
-machine, and at most two run at once. They are in ``PNR_UNITS`` and run with
+The other units have no clean layout of this release, and the accumulator bank's layout
+above misses hold. Each run takes hours on a shared machine, and at most two run at once. They are in ``PNR_UNITS`` and run with
 ``make pnr UNIT=<unit>`` as they stand.
 
 .. list-table::
@@ -501,16 +501,14 @@ What is not covered
   unit is in no budget (the glue of ``bmb_tcspc``, such as the AND of ``scan_valid`` with
   the half bit, and ``bmb_accum`` outside its banks, such as the injection enable from
   ``inject_i``). It is timed only by ``make synth`` on the whole block.
-* The layouts of ``bmb_seq``, ``bmb_peak`` and ``bmb_regs`` above were made under an earlier
-  budget of 30% of the period outside every unit port and have not been repeated under the
-  present one. The budgets of the paths through ``bmb_fine``, ``bmb_peak``, ``bmb_result``,
+* The layouts of ``bmb_peak`` and ``bmb_regs`` above were made under an earlier budget of
+  30% of the period outside every unit port and have not been repeated under the present
+  one. The budgets of the paths through ``bmb_fine``, ``bmb_peak``, ``bmb_result``,
   ``bmb_ingress`` and ``bmb_regs`` are set from the logic depth of the elaborated units and
   have not been met in a layout yet.
 * The slacks include no clock uncertainty and no timing derate, so they hold no margin for
   clock jitter or on-chip variation.
 * Parasitics are extracted at one RC corner and used for both timing corners.
-* The slacks include no clock uncertainty and no timing derate, so they hold no margin for
-  clock jitter or on-chip variation.
 * The macros are timed with the placeholder ``fakeram7`` models. The run stops at the final
   database and writes no GDS.
 * No antenna, density or KLayout DRC sign-off beyond what the flow does by default, and no
