@@ -266,7 +266,7 @@ Loss counters
 
 There is one 24-bit counter per pixel in flops. Each counter saturates at ``2^24 - 1`` and is
 reset to zero. Every cycle the counters take two drop reports (one per lane, each adding 1)
-and one clip report from the accumulator (``clip_valid_i``, adding ``clip_i.count``, 28 bits).
+and one clip report from the accumulator (``clip_valid_i``, adding ``clip_i.count``, 29 bits).
 
 The reports are registered first. Reports that name the same pixel are then folded into
 one update, so a clip report and two drops on one pixel become a single addition of

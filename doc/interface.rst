@@ -173,15 +173,18 @@ word of a half that an abort or a frame ended out of its coarse phase leaves unr
 four counters and its clip count to its pixel's ``LOSS``. So for every pixel, accepted
 events equal the delivered histogram counts plus ``LOSS``. For example, a fine bin of the
 default build that took 8,998 events holds 4,095 of them and has clipped 4,903. When the
-estimation is cut before that word is delivered, the word adds 8,998 to ``LOSS``. When the
-word was delivered before the cut, only its 4,903 clipped increments are added.
+estimation is cut before that word is delivered, that bin adds 8,998 to ``LOSS`` (the word
+adds its four counters and its clip count). When the word was delivered before the cut,
+only its 4,903 clipped increments are added. ``LOSS`` saturates at 2^24 - 1, and the rule
+holds only below that.
 
 ``LOSS`` counts only trusted values. A histogram word that is found uncorrectable, or with
 an address error, while an increment is applied starts again from zero, counters and clip
 count, before the increment is added. A word that the readout finds with such an error is
 read out with its counters as read, but its clip count is not added to ``LOSS``, and a
-discarded word with such an error adds nothing. Such a pixel's record is flagged with cause
-ECC, and the rule above holds for it only with that word left out.
+discarded word with such an error adds nothing. A pixel whose readout meets such a word has
+its record flagged with cause ECC. For a discarded word only the ECC event shows it. The rule
+above holds for the pixel only with that word left out.
 
 Shot markers
 ------------
