@@ -9,7 +9,9 @@ and the cases that forced those changes are R17 to R23. Bounding the self-test's
 raised two more, R24 and R25. The maintenance slot, the record sources that wait for the
 result store, the trusted-only loss count and the fine window geometry were then reviewed in
 the same way, by a reviewer who had only the requirements and the specification, and its
-faults are R26 to R32. Each row gives the failing case, its severity, the fix now in
+faults are R26 to R32. The empty engine, which empties an unread half through a second scan
+engine so that its counts reach ``LOSS``, was reviewed in the same way from the requirements
+and the specification alone, and its faults are R33 to R37. Each row gives the failing case, its severity, the fix now in
 the design (or the reason for none) and the test that covers it. A test named here has been run on the
 current design. A row whose test does not exist yet says so.
 
@@ -332,6 +334,48 @@ current design. A row whose test does not exist yet says so.
      - None in the RTL. The Ingress document states the saturation, and the known-issues list
        carries it. The host must read ``LOSS`` often enough and keep its own differences.
      - No test runs five frames of full-length saturation
+   * - R33
+     - A loss report carries counters as well as clip counts, up to 64 x (4 x 4,095 +
+       4,194,303) for one pixel of the default build, but the Ingress document gave the
+       report as 28 bits, which that sum exceeds.
+     - minor
+     - The RTL carries 29 bits from the report into the loss counter, which saturates. The
+       Ingress document (Loss counters) now says 29 bits.
+     - None beyond ``make test-accum``, whose reports stay far below 2^28
+   * - R34
+     - The Interface document stated the per-pixel rule with no limit, while ``LOSS``
+       saturates at 2^24 - 1. An aborted coarse phase of the one-bin stream adds 900,000.
+     - minor
+     - The Interface document (Events) states that the rule holds only below saturation.
+     - None
+   * - R35
+     - A discarded word with an uncorrectable error adds nothing to ``LOSS``, but the pixel's
+       record has cause sequence or deadline, not ECC, so the record does not show which
+       pixel is exempt.
+     - minor
+     - The Interface document (Events) says that for a discarded word only the ECC event
+       shows it.
+     - None
+   * - R36
+     - A marker that ends frame N at index T + C - 1 starts frame N+1 one shot before its
+       gap. Half 0's empty (about 2,571 cycles) then outlasts the shot, and the peak search's
+       scan can start on half 0 while the empty is still running, because the drain check
+       does not cover the empty engine. By the reviewer's timing the empty stays ahead of the
+       scan, so the words come out right, but the outcome is not specified.
+     - minor
+     - Not fixed in this release. A job should take the scan engine only once no clear or
+       empty of its half runs. The known-issues list carries it.
+     - No test skips a marker to index T + C - 1
+   * - R37
+     - Two outcomes are left open: how long after ``STATUS.IDLE`` the last loss report is in
+       ``LOSS`` (the busy flags fall when the report is sent, and the counter takes it three
+       cycles later), and how long an empty takes beside a readout scan that asks for its
+       banks in almost every cycle (estimated 4,500 to 5,150 cycles, one case of 2,820
+       measured). The Interface document's Where requests meet has no row for the readout
+       scan and the empty engine on one bank port.
+     - minor
+     - Not specified in this release. The known-issues list carries them.
+     - ``make test-accum`` (one empty beside a scan with backpressure)
 
 The same review worked these cases through and found no fault in them: the maintenance
 slot's guard phases and its 24-cycle bound from take to answer, GO to DONE within 26 cycles,

@@ -221,6 +221,14 @@ decision (see the fine estimator's Testbench files section). The range must stil
   sequencer reaches it, and that it recovers so, was not checked by a test.
 - An emptied half is free again within 2,600 cycles on an idle port (2,571 measured for one
   phase of the port schedule, `make test-accum`). The other 15 phases were not measured.
+- A marker that ends a frame at index T + C - 1 starts the next frame one shot before its
+  gap. The empty of half 0 (about 2,571 cycles) then outlasts that shot, and the peak
+  search's scan can start on half 0 while the empty still runs, because the drain check does
+  not cover the empty engine. The words are expected to come out right, as the empty stays
+  ahead of the scan, but no test runs this case (Design review, R36).
+- Not specified: how long after `STATUS.IDLE` the last loss report is in `LOSS` (about three
+  cycles), and how long an empty takes beside a readout scan that uses its bank ports in
+  almost every cycle (Design review, R37).
 - The scoreboard cannot tell the drops inside a stopped readout from its discarded counts,
   so in the tests that allow drops a shortfall of a stopped readout's loss reports would be
   taken as drops. Where a test compares the host's view (accepted events equal delivered
