@@ -487,8 +487,9 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        lanes in the first cycle, ``STATUS`` and every counter, ``RING_WPTR`` and
        ``IRQ_STATUS`` read zero, ``STATUS.CLEARED`` still low 1,800 cycles after the
        release, then two frames. The power-up part runs again from the random states of
-       seeds 2 to 129 (``dv/tests/cases/reset_first_power_up_seeds.txt``), because one run
-       draws one power-up state.
+       seeds 2 to 129 and 1651, 2008, 2344 and 5698
+       (``dv/tests/cases/reset_first_power_up_seeds.txt``), because one run draws one
+       power-up state.
      - :doc:`interface` (Clock and reset) and :doc:`sequencer` (Power-up): AXI valid,
        BREADY, PREADY, PSLVERR and ``irq_o`` low at every edge with ``rst_ni`` low from the
        first, the read ends one cycle after its setup phase with 400, ``REJ_PHASE`` 2,
@@ -1101,7 +1102,7 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
      - the read in the first cycle after each release ends at release + 4 with 400 and no
        PSLVERR, ``REJ_PHASE`` 2, ``STATUS.CLEARED`` seen 2,066 and 2,067 cycles after the
        two releases, 128 records of frame 0 by the gap of the second frame, 31 edges with
-       ``rst_ni`` low checked; the 128 power-up runs pass
+       ``rst_ni`` low checked; the 132 power-up runs pass
      - as specified
    * - ``test-top-smoke``
      - 384 records, every one equal to the reference model; one lost marker gives
@@ -2346,7 +2347,7 @@ are killed by the result store's unit test, which covers the ring on its own. M0
 ring's halted flag out of reset set, survived ``result-run-0`` and keeps
 ``test-top-registers``, which reads STATUS after reset. M0001 and M0015 keep their tests
 until a run has shown a shorter target that kills them (``accum-run-0`` and the power-up run
-of ``reset_first`` at seed 77 are the candidates).
+of ``reset_first`` at one of the seeds that give M0015's state are the candidates).
 
 M0031 to M0033 were drawn from the self-test's new lines with ``--since``. M0032 and M0033
 first named ``test-top-selftest``, which never reaches a timeout, and now name the timeout
@@ -2364,9 +2365,11 @@ the row was not measured.
 M0015 removes the reset of the sequencer's scan tracker. It shows only when the power-up
 state leaves the tracker running with no scan seen and the scan engine idle, which the
 random state rarely produces, because the engine's busy flag is itself random and usually
-set. Of the 128 extra power-up seeds of ``test-top-reset_first`` (2 to 129), seed 77 gives
-that state, and the tracker then blocks the power-up clear of one half. With the reset in
-place every seed passes.
+set. The tracker then blocks the power-up clear of one half. Which seeds give that state
+depends on every variable of the design, so the seeds move when the RTL changes: seed 77
+gave it before the empty engine was added, and none of 2 to 129 gives it now. A search of
+seeds 2 to 6,000 against the mutated design found four that do (1651, 2008, 2344 and 5698),
+and they are part of the power-up list. With the reset in place every seed passes.
 
 History of the table
 ~~~~~~~~~~~~~~~~~~~~
@@ -2426,7 +2429,7 @@ builds and ran four times, with a soak of whole coarse phases, and ``accum-run-0
 one build and runs once. A row of ``test-fine`` compiled three builds and ran ten times, and
 ``fine-directed-default`` runs the corner cases of the default build. ``test-result`` and a
 top-level test are replaced by ``result-run-0`` for the ring writer's rows, and all 128
-power-up runs of ``test-top-reset_first`` by its run at seed 77 for M0015.
+power-up runs of ``test-top-reset_first`` by its run at one seed for M0015.
 
 The twenty rows killed on single runs took 1,049 s of CPU together: 5 to 8 s for each fine
 estimator row, 7 to 130 s for a result store row and 25 to 90 s for an accumulator row,

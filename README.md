@@ -183,7 +183,7 @@ target that measured it.
 | Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | under unit port budgets that add up to the period on every crossing: `bmb_seq` of this release clean, 0 unrouted nets, 0 violations, worst setup +22.4 ps (WC) and +181.4 ps (BC), worst hold +20.4 ps (WC) and +17.9 ps (BC), 6,311 cells, 824 um^2. `bmb_accum_bank` with three macros routed with 0 unrouted nets and 0 violations, setup +236.8 ps (WC) and +656.4 ps (BC), but hold −21.0 ps (WC) and −1.4 ps (BC), so not clean (known issues). Clean layouts of earlier releases under the former 30% budget: `bmb_peak` (worst setup +319.6 ps, hold +29.1 ps) and `bmb_regs` (+564.4 ps, +37.0 ps). Not met for the other units (known issues). No clock uncertainty or derate in these slacks | `make pnr UNIT=bmb_seq`, `make pnr UNIT=bmb_accum_bank NUM_CORES=4` |
 | Every output known after reset from an all-X start, gate level | whole block, netlist of `make synth`: all 6 control outputs (AXI valids and ready, `pready_o`, `pslverr_o`, `irq_o`) and all 19 outputs known 4 cycles after reset, 11 of 19 X before it; `bmb_seq` layout of this release: all 21 outputs (268 bits) known; `bmb_accum_bank` layout of this release (not clean): all 20 outputs (242 bits) known | `make gate-reset-top`, `make gate-reset UNIT=bmb_seq`, `make gate-reset UNIT=bmb_accum_bank` |
 | Every deliberate test bug killed or proved equivalent, at most two waived by argument | the whole table of 39 rows in `.ci/run`: 35 killed, 2 proved equivalent in every build (M0008 by eqy, M0029 by a Yosys `sat` miter), 2 waived by argument (M0010, and M0030 in the small build only; M0030 is proved by eqy in the default and wide builds), 0 survived, 0 build errors; 2,626 s of CPU against 6,741 s in the previous release, with 20 rows now run against one run of a unit test | `make mutants`, `make mutant-proofs` |
-| 90% of lines and branches of the RTL, block and each unit, and every cover point of the test plan | block 96.9% of lines and 97.4% of branches; ingress 100.0/100.0, accumulator 97.0/99.5, peak search 100.0/100.0, fine estimator 96.3/94.2, sequencer 99.5/99.3, result store 97.0/100.0, registers 98.2/97.4 (lines/branches %, no exclusion), over all 93 tests; every cover point of the test plan hit, `cover_sweep_queued_record` once (`make test-top-sweep_queued`) | `make coverage` after `make test`, in `.ci/run` |
+| 90% of lines and branches of the RTL, block and each unit, and every cover point of the test plan | block 97.0% of lines and 97.5% of branches; ingress 100.0/100.0, accumulator 97.7/99.6, peak search 100.0/100.0, fine estimator 96.3/94.2, sequencer 99.5/99.3, result store 97.0/100.0, registers 98.3/97.4 (lines/branches %, no exclusion), over all 105 tests; every cover point of the test plan hit, `cover_sweep_queued_record` once (`make test-top-sweep_queued`) | `make coverage` after `make test`, in `.ci/run` |
 | Formal proofs at small sizes: order, nothing lost or duplicated, progress | proved by induction: `bmb_fifo` (depths 1, 3 and 4), `bmb_skid`, one ingress lane (accepted equal forwarded plus dropped), the interrupt queue (order, no loss with room, LOST at a full queue) and the ring writer (pointer moves only on OKAY, no burst across 4 KB or the ring's end, AW and W beat counts agree with W allowed ahead of the AW handshake, at most four outstanding, and no response of an earlier ring moves the pointer or the sent count, with no assumption on ENABLE); the record check code as masked parities equal to the bit-serial CRC-8 for every body; the histogram bank at its smallest build (four rows, a queue of 4, 6-bit counters): the scan slot (granted in its phase, no wait of 16 cycles), the maintenance slot (the bank's share of the 24-cycle bound), the queue bookkeeping of a tracked row, the ECC path of that row, the word lemmas of the saturating add and the word properties (a scan read of the row returns every increment pushed before its grant, and counters plus clip count equal the increments pushed), by induction | `make formal` in `.ci/run`: 10 of 10 proofs passed in 45 s on eight cores (`bank` 45 s, `bank_lemma` 25 s, `bank_word` 8 s) |
 | CI within half an hour on eight cores and 90 minutes on two | eight cores: met, 1,634 s (27.2 min) on a fresh clone with an empty HOME, 11,477 s of CPU: lint 6 s, test 1,059 s wall and 8,269 s CPU (93 tests), coverage 2 s, elab 6 s, formal 45 s, mutant-proofs 165 s, and the mutant rows beside the tests ended 1,618 s after their start (2,626 s CPU). A simulator build and tests of another branch ran beside it at the lowest priority. Two cores: not measured; the CPU total alone needs at least 5,739 s (95.6 min), over the aim (known issues) | `.ci/run` |
 
@@ -294,8 +294,10 @@ decision (see the fine estimator's Testbench files section). The range must stil
   value of the sequencer's frame-end flag, by a Yosys `sat` miter of both copies of the
   sequencer from reset. Two are waived by argument: M0010 of the peak search, and M0030 of
   the window table in the small build only, where no out-of-range read is ever used. M0030
-  is proved by eqy in the default and wide builds. M0015 is caught only from one random
-  power-up state among the 128 extra seeds of `make test-top-reset_first`.
+  is proved by eqy in the default and wide builds. M0015 is caught only from rare random
+  power-up states. Which seeds give them moves with every RTL change, so the four seeds of
+  `make test-top-reset_first` that kill it now (found by a search of 6,000 seeds against the
+  mutated design) may stop doing so after the next change.
 - Some outcomes are left open by the specification and not judged by the tests: which
   `INJECT` value applies when one is changed while an arm is pending, an ARM write that lands
   after the altered write but before the report, `INJECT_CTRL.SLICE` 3, the degraded flag of
