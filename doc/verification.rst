@@ -3079,11 +3079,11 @@ fail a run, and the test stage alone would take about 100 min on two cores. The 
 on eight cores depend on the mutant rows (Mutation rows), which ended 3,228 s after the
 start and set the length of that run.
 
-The whole run was then measured with these changes, the mutant rows on the shortest runs
-that kill them (Mutation testing) and the tests of this release, on a fresh clone with an
-empty HOME and eight cores, while a simulator build and tests of another branch ran beside
-it at the lowest priority. It took 1,634 s and 11,477 s of CPU, which meets the 30 minutes
-on eight cores:
+The whole run was last measured on a fresh clone with an empty HOME and eight cores, with
+the tests of this release, while two layout runs and a gate-level check shared the machine
+for its first half hour. It took 3,095 s and 21,265 s of CPU, so it misses the 30 minutes on
+eight cores. The mutants stage failed on M0015 (Mutation testing), which the power-up seeds
+added afterwards kill. The run was not repeated.
 
 .. list-table::
    :header-rows: 1
@@ -3093,30 +3093,32 @@ on eight cores:
      - Wall
      - CPU
    * - lint
-     - 6 s
-     - 26 s
-   * - test (93 tests, six simulators)
-     - 1,059 s
-     - 8,269 s
+     - 8 s
+     - 33 s
+   * - test (105 tests, six simulators)
+     - 2,165 s
+     - 15,161 s
    * - coverage
-     - 2 s
-     - 2 s
+     - 8 s
+     - 8 s
    * - elab
-     - 6 s
-     - 6 s
+     - 10 s
+     - 12 s
    * - formal (ten proofs)
-     - 45 s
-     - 140 s
+     - 78 s
+     - 265 s
    * - mutant-proofs (six proofs)
-     - 165 s
-     - 408 s
+     - 239 s
+     - 652 s
    * - mutants (39 rows, beside the test stage)
-     - 1,618 s
-     - 2,626 s
+     - 3,087 s
+     - 5,134 s
 
-The three top-level compiles took 260 s of CPU each. The run on two cores was not measured.
-Its CPU time gives a lower bound of 5,739 s (95.6 min), so it cannot meet the 90 minutes
-as it stands, and the test stage's 8,269 s are most of it.
+The run before, with 93 tests, took 1,634 s and 11,477 s of CPU with only a simulator build
+beside it. The CPU total grew by 1.9 times, more than the new tests and the empty engine
+explain, and the share of the shared machine in it was not measured. The run on two cores
+was not measured. At this CPU total its lower bound is 10,633 s (177 min), over the
+120-minute limit.
 
 The ``-Wall`` pass waives SYNCASYNCNET, because every assertion's ``disable iff (!rst_ni)``
 reads the reset synchronously. The reset-use pass (``lint-reset-<build>``) defines
