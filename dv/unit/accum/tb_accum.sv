@@ -784,8 +784,14 @@ module tb_accum
     };
     do begin
       @(posedge clk);
+      waited++;
+      if (waited > WaitLimit) begin
+        $display("TB_ACCUM FAIL watchdog: maintenance request not taken");
+        $fatal(1);
+      end
     end while (!maint_ready);
     maint_valid <= 1'b0;
+    waited = 0;
     do begin
       @(posedge clk);
       waited++;
