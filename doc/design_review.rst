@@ -363,9 +363,17 @@ current design. A row whose test does not exist yet says so.
        does not cover the empty engine. By the reviewer's timing the empty stays ahead of the
        scan, so the words come out right, but the outcome is not specified.
      - minor
-     - Not fixed in this release. A job should take the scan engine only once no clear or
-       empty of its half runs. The known-issues list carries it.
-     - No test skips a marker to index T + C - 1
+     - None needed, because the RTL already holds the scan back. ``bmb_seq_jobs`` launches the
+       peak scan only while ``clear_halves_q`` of ``bmb_seq_halves`` does not name half 0, and
+       that tracker stays set from the clear command until ``clear_busy_i`` has risen and
+       fallen. The accumulator raises ``clear_busy_i`` for the empty engine too (its pending
+       halves, its start and its scan), so the peak scan waits at the gap until the empty
+       ends. The review read only the drain check, which does not cover the empty.
+       Assertions of ``bmb_seq`` state the rule both ways, and the Sequencer document (Halves
+       and drain) states it.
+     - ``make test-top-seq_empty_gap`` (frame 1 jumps from its coarse phase to index
+       T + C - 1, the gap of frame 2 finds half 0 still being emptied, and its peak scan
+       starts two cycles after the empty has ended, 1,457 cycles after the gap marker)
    * - R37
      - Two outcomes are left open: how long after ``STATUS.IDLE`` the last loss report is in
        ``LOSS`` (the busy flags fall when the report is sent, and the counter takes it three

@@ -111,12 +111,17 @@ is high only in the coarse and fine phases and only while the phase's half is fr
 that arrive while it is low are rejected and counted as outside a phase.
 
 There is one scan engine, and scans run one at a time. A job takes it once its half is
-drained and its consumer is free, and only when both jobs are ready in the same cycle does
-the older one go first. A job whose consumer is still busy does not hold the engine. For
-example, at a gap start the fine job of the previous frame may still wait for a late run of
-the fine estimator, and the peak job of the new gap then takes the engine as soon as half 0
-is drained. The clear engine is separate and can run on one half while the other is
-scanned, never on a half that is being scanned. An empty shares the banks' scan ports with
+drained, no clear or empty of that half runs and its consumer is free, and only when both
+jobs are ready in the same cycle does the older one go first. A job whose consumer is still
+busy does not hold the engine. For example, at a gap start the fine job of the previous
+frame may still wait for a late run of the fine estimator, and the peak job of the new gap
+then takes the engine as soon as half 0 is drained. The clear engine is separate and can
+run on one half while the other is scanned, never on a half that is being scanned. The
+clear is followed from its start until ``clear_busy_i`` has risen and fallen, and that flag
+covers the empty engine as well, so a scan never meets an empty of its own half. For
+example, a marker that ends a frame out of its coarse phase at index ``T + C - 1`` starts
+the next frame one shot before its gap, while half 0 is still being emptied, and the peak
+scan then waits at the gap until the empty ends. An empty shares the banks' scan ports with
 the scan, which goes first, so an estimation that is under way does not hold it back.
 
 A fine job can still take the engine first at a gap start, when the estimator becomes free
@@ -241,13 +246,16 @@ Records of an aborted frame
 
 Every pixel of an aborted frame gets one record with cause sequence. In the cycle after the
 abort the sequencer puts the frame's number, timestamp, degraded flag and stale mark into a
-four-entry abort queue (``bmb_seq_abort_queue``). When the fine estimator is free, the
-oldest entry is handed to it with ``fine_start_o`` and ``fine_frame_o.aborted`` set, and no
-scan is started. The estimator then sends one record per pixel in pixel order, with both
-returns zero, saturation clear and the queued frame's fields, without reading a scan word.
-These runs take no deadline and count no miss, and the tail deadline does not cut them.
-Their records wait for the result store like any other, until the run's processing deadline
-(`Processing deadline`_) marks them late.
+four-entry abort queue (``bmb_seq_abort_queue``). When the fine estimator is free and no
+scan of half 1 runs, the oldest entry is handed to it with ``fine_start_o`` and
+``fine_frame_o.aborted`` set, and no scan is started. The estimator can finish a run whose
+pixels it has given up while the scan still delivers their words, and it drops those words
+only until its next start. Starting the sequence records earlier would stall that scan. The
+estimator then sends one record per pixel in pixel order, with both returns zero,
+saturation clear and the queued frame's fields, without reading a scan word. These runs
+take no deadline and count no miss, and the tail deadline does not cut them. Their records
+wait for the result store like any other, until the run's processing deadline (`Processing
+deadline`_) marks them late.
 
 The queue keeps the order in which frames ended or were aborted. An estimation that is
 running or still waiting for the scan engine when a frame is aborted sends its records
@@ -341,8 +349,8 @@ The sequencer relies on these rules, and its assertions check them in simulation
 * ``clear_busy_i`` falls only when every half named in ``clear_cmd_o.halves`` is zero.
 
 The sequencer itself never starts a scan or a clear while the engine is busy, never starts
-the peak search and the fine estimator in the same cycle, and never clears a half that is
-being scanned.
+the peak search and the fine estimator in the same cycle, never clears a half that is
+being scanned and never scans a half that is being cleared or emptied.
 
 Structure
 ---------

@@ -504,6 +504,20 @@ module bmb_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni) peak_start_o |=> peak_busy_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) fine_start_o |=> fine_busy_i);
 
+  // Every scan and clear under way is one that the trackers follow
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scan_busy_i |-> scan_run_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_busy_i |-> clear_run_q);
+
+  // A scan never starts on a half that a clear or empty still holds, and the reverse
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   scan_cmd_o.start |-> !(clear_run_q && clear_halves_q[scan_cmd_o.half]));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   clear_cmd_o.start |-> !(scan_run_q && clear_cmd_o.halves[scan_half_q]));
+
+  // Sequence records start only after the scan of half 1 has ended
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fine_start_o && fine_frame_o.aborted |-> !(scan_run_q && (scan_half_q == HalfFine)));
+
   // One scan and one clear at a time, never on the same half
   assert property (@(posedge clk_i) disable iff (!rst_ni) scan_cmd_o.start |-> !scan_busy_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_cmd_o.start |-> !clear_busy_i);

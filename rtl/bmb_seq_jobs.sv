@@ -120,9 +120,14 @@ module bmb_seq_jobs
   assign launch_peak = peak_ready && !(fine_ready && fine_first_q);
   assign launch_fine = fine_ready && !launch_peak;
 
-  // Aborted frames wait behind the estimation under way and go in order with the fine jobs
-  assign launch_abort = abort_valid_i && !fine_run_i && !fine_busy_i && !launch_peak && !launch_fine
-                      && !(fine_pending && fine_job_first_i);
+  // Aborted frames wait behind the estimation under way and go in order with the fine jobs.
+  // They also wait for the scan of half 1 to end. The estimator drops the late words of a
+  // given-up run only until its next start, so starting earlier would stall that scan.
+  logic fine_scan;
+
+  assign fine_scan = scan_run_i && (scan_half_i == HalfFine);
+  assign launch_abort = abort_valid_i && !fine_run_i && !fine_busy_i && !fine_scan && !launch_peak
+                      && !launch_fine && !(fine_pending && fine_job_first_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -188,6 +193,7 @@ module bmb_seq_jobs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    launch_fine |-> !clear_halves_i[HalfFine]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) launch_abort |-> !launch_fine);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) launch_abort |-> !fine_scan);
 `endif
 
 endmodule

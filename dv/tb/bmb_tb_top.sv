@@ -317,6 +317,7 @@ module bmb_tb_top;
   `include "bmb_top_fine_give_up.svh"
   `include "bmb_top_marker_timeout_lower.svh"
   `include "bmb_top_selftest_sweep_check.svh"
+  `include "bmb_top_seq_empty_gap.svh"
 `endif
 
   // One process per entry of run_test, written by the build (dv/tb/bmb_tb_test_processes.py)

@@ -1452,6 +1452,7 @@
       "marker_timeout_lower": test_marker_timeout_lower();
       "reset_edge_markers": test_reset_edge_markers();
       "fine_give_up": test_fine_give_up();
+      "seq_empty_gap": test_seq_empty_gap();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -214,18 +214,13 @@ decision (see the fine estimator's Testbench files section). The range must stil
   give-up comes as late as the pixel's last word. The records are right. Seen in a probe of
   the unit testbench, not covered by a committed test.
 - When the fine estimator's last record leaves while the scan still delivers words of
-  given-up pixels, the estimator drops them until its next start. The record job of an
-  aborted frame can start in that time (`bmb_seq_jobs` waits for the estimator, not for the
-  scan), and its start ends the drop, so the rest of that scan waits until the next gap start
-  stops it and its words go to `LOSS`. This follows from reading the RTL. Whether the
-  sequencer reaches it, and that it recovers so, was not checked by a test.
+  given-up pixels, the estimator drops them until its next start. The sequence records of
+  an aborted frame therefore start only once no scan of half 1 runs (Sequencer document,
+  Records of an aborted frame), and an assertion of `bmb_seq` checks it. No test reaches
+  that case. A top-level probe with a `WATCHDOG` of 2 and an abort at the end of the
+  estimation always saw the last record leave in the cycle that the scan ended.
 - An emptied half is free again within 2,600 cycles on an idle port (2,571 measured for one
   phase of the port schedule, `make test-accum`). The other 15 phases were not measured.
-- A marker that ends a frame at index T + C - 1 starts the next frame one shot before its
-  gap. The empty of half 0 (about 2,571 cycles) then outlasts that shot, and the peak
-  search's scan can start on half 0 while the empty still runs, because the drain check does
-  not cover the empty engine. The words are expected to come out right, as the empty stays
-  ahead of the scan, but no test runs this case (Design review, R36).
 - Not specified: how long after `STATUS.IDLE` the last loss report is in `LOSS` (about three
   cycles), and how long an empty takes beside a readout scan that uses its bank ports in
   almost every cycle (Design review, R37).
