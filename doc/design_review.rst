@@ -365,7 +365,9 @@ current design. A row whose test does not exist yet says so.
      - minor
      - Not fixed in this release. A job should take the scan engine only once no clear or
        empty of its half runs. The known-issues list carries it.
-     - No test skips a marker to index T + C - 1
+     - ``make test-top-marker_skip_last_coarse`` (skips to index T + C - 1 out of each
+       phase): passes, and after the skip out of the coarse phase the scan's first word
+       comes 8 cycles after the empty's last loss report
    * - R37
      - Two outcomes are left open: how long after ``STATUS.IDLE`` the last loss report is in
        ``LOSS`` (the busy flags fall when the report is sent, and the counter takes it three

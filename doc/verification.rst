@@ -714,6 +714,34 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        one pixel given up by the estimator, every cause-4 record in its fixed form, every
        other record equal to the model's from its own words, 256 records in the ring per
        run, ``WATCHDOGS`` at least the pixels given up, no assertion
+   * - ``test-top-marker_skip_last_coarse``
+     - Frames of 12, 16 and 24 shots, markers every 1,125 cycles, a target in seven pixels
+       of eight, ``SEQ_LIMIT`` 255. Three markers jump to index T + C - 1 = 63: from coarse
+       shot 5 of frame 0, from gap shot 13 of frame 2 while its search reads half 0, and from
+       fine shot 34 of frame 4. The lanes rest in the one coarse shot that follows the first
+       two, because the half is still being emptied or cleared then. Frame 6 runs with a
+       target in every fourth pixel, then disable and tail
+     - :doc:`sequencer` (Frame timeline, Lost markers, Deadlines): phase and ingress
+       counters in each shot after a skip, no records for frames 0 and 2, 128 for every
+       other frame, each equal to the model's or to the deadline form, deadline records in
+       frame 4, ``DEADLINE_MISSES`` equal to the runs that sent deadline outputs,
+       ``SHOTS_LOST``, ``DEGRADED_FRAMES`` and ``FRAMES`` as the sequence model has them,
+       per pixel accepted events equal to counts plus ``LOSS``, no assertion
+   * - ``test-top-abort_after_give_up``
+     - Frames of 16, 15 and 8 shots, a target in seven pixels of eight and a ring that
+       takes every beat at once. In four frames ``WATCHDOG`` is set in the fine phase (8,
+       6, 10 and 8) and the one-bank stream loads the banks in the next coarse phase, so the
+       estimator gives pixels up ahead of a slow scan. The next frame is aborted right after
+       the last record by turning on ``MARKER_TIMEOUT`` at 1, 100 cycles after it, or by a
+       backward jump at the next marker. Markers pause for 12,000 cycles, then one clean
+       frame with a target in every fourth pixel
+     - :doc:`fine` (Watchdog), :doc:`sequencer` (Abort), :doc:`interface` (Aborted frames
+       and watchdogs): at least one abort whose first sequence record leaves while scan
+       words of the estimated frame are still to come, records with cause 0 or 4 only and at
+       least one cause 4 in each estimated frame, 128 sequence records per aborted frame
+       after them, the clean frame all cause 0, every record in the ring, ``WATCHDOGS`` at
+       least the pixels given up, ``STATUS.IDLE`` at the end, per pixel accepted events
+       equal to counts plus ``LOSS``, no assertion
    * - ``test-top-marker_timeout_lower``
      - Frames of 64, 16 and 24 shots without events except single ones on lane 0 around the
        expected abort. Markers stop after coarse shot 5 three times: ``MARKER_TIMEOUT`` 9,000
@@ -1694,7 +1722,31 @@ its stimulus, the expected and the seen result and the section that decides it. 
 still runs and prints its figures and its failure, but does not fail the run. A listed test
 that passes prints a note that it should be taken off the list.
 
-No test is listed at present.
+One test is listed at present.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 25 25
+
+   * - Target
+     - Stimulus
+     - Expected
+     - Seen
+   * - ``test-top-abort_after_give_up``
+     - ``WATCHDOG`` 8 and the one-bank stream in frame 1's coarse phase, so all 128 pixels of
+       frame 0 are given up and its last record leaves 4,000 cycles into the estimation
+       with 6,204 of 8,192 scan words still to come. ``MARKER_TIMEOUT`` turned on at 1
+       19 cycles later aborts frame 1
+     - Frame 1's 128 sequence records, the rest of the scan ended and its words in
+       ``LOSS``, the next frames estimated and ``STATUS.IDLE`` back (:doc:`fine`, Watchdog,
+       :doc:`sequencer`, Abort)
+     - Frame 1's first sequence record leaves 20 cycles after the abort. About 150 cycles
+       after frame 0's last record the estimator assertion that words of half 1 come only
+       while a frame is estimated or dropped fails and stops the run. With assertions off,
+       no later frame, estimated or aborted, gets a record, the fine events of frame 2 are
+       rejected as outside a phase and ``STATUS.IDLE`` never returns.
+       ``WATCHDOG`` 6 and 10 (abort 100 cycles after the last record) and 8 with a backward
+       jump stop at the same assertion
 
 Three tests were written from the design review of this release before the fixes they
 check and failed on the design of that time:

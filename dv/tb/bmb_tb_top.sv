@@ -317,6 +317,8 @@ module bmb_tb_top;
   `include "bmb_top_fine_give_up.svh"
   `include "bmb_top_marker_timeout_lower.svh"
   `include "bmb_top_selftest_sweep_check.svh"
+  `include "bmb_top_marker_skip_last_coarse.svh"
+  `include "bmb_top_abort_after_give_up.svh"
 `endif
 
   // One process per entry of run_test, written by the build (dv/tb/bmb_tb_test_processes.py)

@@ -1452,6 +1452,8 @@
       "marker_timeout_lower": test_marker_timeout_lower();
       "reset_edge_markers": test_reset_edge_markers();
       "fine_give_up": test_fine_give_up();
+      "marker_skip_last_coarse": test_marker_skip_last_coarse();
+      "abort_after_give_up": test_abort_after_give_up();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -213,19 +213,23 @@ decision (see the fine estimator's Testbench files section). The range must stil
   still being written has arrived, so with a scan that delivers a word every cycle the
   give-up comes as late as the pixel's last word. The records are right. Seen in a probe of
   the unit testbench, not covered by a committed test.
-- When the fine estimator's last record leaves while the scan still delivers words of
-  given-up pixels, the estimator drops them until its next start. The record job of an
-  aborted frame can start in that time (`bmb_seq_jobs` waits for the estimator, not for the
-  scan), and its start ends the drop, so the rest of that scan waits until the next gap start
-  stops it and its words go to `LOSS`. This follows from reading the RTL. Whether the
-  sequencer reaches it, and that it recovers so, was not checked by a test.
+- `make test-top-abort_after_give_up` fails against this design and is listed in
+  `TB_TOP_KNOWN_FAIL` (Verification document, Known failures). When the fine estimator's
+  last record leaves while the scan still delivers words of given-up pixels, and the next
+  frame is aborted right then, the record job of the aborted frame starts before the scan
+  has ended. An estimator assertion then stops the run. With assertions off, the sequence
+  records of that frame come out, but no later frame gets a record and `STATUS.IDLE` never
+  returns. It is reached with the one-bank stream during the estimation and `WATCHDOG` 4 to
+  12. With 24 and 48 the estimation does not end before the abort.
 - An emptied half is free again within 2,600 cycles on an idle port (2,571 measured for one
   phase of the port schedule, `make test-accum`). The other 15 phases were not measured.
 - A marker that ends a frame at index T + C - 1 starts the next frame one shot before its
-  gap. The empty of half 0 (about 2,571 cycles) then outlasts that shot, and the peak
-  search's scan can start on half 0 while the empty still runs, because the drain check does
-  not cover the empty engine. The words are expected to come out right, as the empty stays
-  ahead of the scan, but no test runs this case (Design review, R36).
+  gap, and the empty of half 0 (about 2,571 cycles) outlasts that shot. The drain check does
+  not cover the empty engine, so the peak search's scan could start on half 0 while the
+  empty still runs (Design review, R36). In `make test-top-marker_skip_last_coarse` it does
+  not: the scan's first word comes 2,591 cycles after the skip, 8 cycles after the empty's
+  last loss report, and every record and per-pixel total is exact. Other timings of the
+  empty were not tried.
 - Not specified: how long after `STATUS.IDLE` the last loss report is in `LOSS` (about three
   cycles), and how long an empty takes beside a readout scan that uses its bank ports in
   almost every cycle (Design review, R37).
