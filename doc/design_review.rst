@@ -373,7 +373,9 @@ current design. A row whose test does not exist yet says so.
        and drain) states it.
      - ``make test-top-seq_empty_gap`` (frame 1 jumps from its coarse phase to index
        T + C - 1, the gap of frame 2 finds half 0 still being emptied, and its peak scan
-       starts two cycles after the empty has ended, 1,457 cycles after the gap marker)
+       starts two cycles after the empty has ended, 1,457 cycles after the gap marker),
+       ``make test-top-marker_skip_last_coarse`` (skips to index T + C - 1 out of each
+       phase, every record and per-pixel total exact)
    * - R37
      - Two outcomes are left open: how long after ``STATUS.IDLE`` the last loss report is in
        ``LOSS`` (the busy flags fall when the report is sent, and the counter takes it three

@@ -1453,6 +1453,8 @@
       "reset_edge_markers": test_reset_edge_markers();
       "fine_give_up": test_fine_give_up();
       "seq_empty_gap": test_seq_empty_gap();
+      "marker_skip_last_coarse": test_marker_skip_last_coarse();
+      "abort_after_give_up": test_abort_after_give_up();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
