@@ -13,6 +13,7 @@
   int meet_frames[$];
   longint unsigned meet_start_words[$];
   bit meet_ended[$];
+  int meet_left_at_abort[$];
 
   // Scan words of half 1 on the unit channel, and for each aborted frame the cycle of its
   // first record with cause sequence and the half 1 words seen by then
@@ -91,6 +92,7 @@
     if (ended) trigger = "the last record";
     else trigger = "the trigger gave up waiting for the last record";
     left_at_record = total - (meet_half1_words - start_words);
+    meet_left_at_abort.push_back(left_at_record);
     $display("FIGURE abort_after_give_up WATCHDOG %0d, %s %0d cycles after %s (cycle %0d): frame %0d %0d cycles into its estimation, %0d records out, %0d given up, %0d of its scan words to come",
              watchdog, how, delay, trigger, last_record, frame, last_record - start_cycle,
              sb.frame_records.exists(frame) ? sb.frame_records[frame] : 0,
@@ -193,8 +195,9 @@
     check_record_count();
     void'(sb.check_abort_records());
 
-    // The meeting: the aborted frame's first record left while the scan of the given-up
-    // words still ran
+    // The meeting: the abort came after the last record while the scan of the given-up
+    // words still ran. The aborted frame's records wait until that scan has ended
+    // (Frame sequencer, Records of an aborted frame).
     foreach (meet_frames[point]) begin
       int frame = meet_frames[point];
       longint counts[8] = '{default: 0};
@@ -208,9 +211,12 @@
       if (meet_words_at_sequence.exists(frame + 1))
         left = longint'(total) - longint'(meet_words_at_sequence[frame + 1] - meet_start_words[point]);
       met = "";
-      if (meet_ended[point] && left > 0) begin
+      if (meet_ended[point] && meet_left_at_abort[point] > 0) begin
         hits++;
-        met = ", met";
+        met = $sformatf(", met with %0d words to come at the abort", meet_left_at_abort[point]);
+        if (left != 0)
+          fail($sformatf("frame %0d: first sequence record with %0d scan words of frame %0d to come",
+                         frame + 1, left, frame));
       end
       $display("FIGURE abort_after_give_up point %0d: frame %0d cause 4 %0d of %0d, first sequence record of frame %0d %0d cycles after frame %0d's end marker with %0d scan words of frame %0d to come%s",
                point, frame, counts[CauseWatchdog], counts[CauseNone] + counts[CauseWatchdog],
@@ -232,5 +238,5 @@
              hits, watchdogs.size(), given_up, expiries, sb.res_count, sb.res_checked);
     if (longint'(expiries) < given_up)
       fail($sformatf("WATCHDOGS %0d for %0d pixels given up", expiries, given_up));
-    if (hits == 0) fail("no record job of an aborted frame started while the scan still ran, the case is not reached");
+    if (hits == 0) fail("no abort came while the scan of given-up words still ran, the case is not reached");
   endtask
