@@ -108,9 +108,16 @@ module tb_accum
   longint     maint_answer_cycle = 0;
   maint_rsp_t maint_answer;
 
+  // A mutation run needs only the verdict, so +stop_on_error ends the run at the first error
+  bit stop_on_error = 1'b0;
+
   function automatic void fail(string message);
     errors++;
     if (errors <= 20) $display("  error at cycle %0d: %s", cycle, message);
+    if (stop_on_error) begin
+      $display("TB_ACCUM FAIL build %0d, stopped at the first error", Build);
+      $fatal(1);
+    end
   endfunction
 
   // Bank and row from the specification, with the hash table written out here
@@ -2174,6 +2181,7 @@ module tb_accum
     int seed = 1;
     int clear_cycles;
     void'($value$plusargs("seed=%d", seed));
+    stop_on_error = $test$plusargs("stop_on_error");
     void'($urandom(seed));
     sb = new(CounterBits);
     foreach (hsiao_columns[index]) hsiao_columns[index] = tb_column(index);

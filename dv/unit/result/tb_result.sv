@@ -24,10 +24,19 @@ module tb_result
 
   always #1 clk = ~clk;
 
+  // A mutation run needs only the verdict, so +stop_on_error ends the run at the first error
+  bit   stop_on_error = 1'b0;
+
+  initial stop_on_error = $test$plusargs("stop_on_error");
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > cycle_limit) begin
       $display("FAIL: cycle watchdog at %0d cycles", cycle);
+      $fatal(1);
+    end
+    if (stop_on_error && errors != 0) begin
+      $display("FAIL: stopped at the first error, cycle %0d", cycle);
       $fatal(1);
     end
   end
