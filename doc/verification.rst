@@ -2082,16 +2082,22 @@ Continuous integration). Either way no row is counted before the baselines of it
 are known, and a row whose target fails unmutated gets the verdict ``baseline``.
 
 A mutation run passes ``MUTANT=1``, which compiles the simulators without coverage, and
-empties ``TB_TOP_KNOWN_FAIL``, so no known failure hides a kill. It compiles with the same C++
-optimization as ``make test``. A top-level row also passes ``TB_TOP_ONLY`` with the tests of
+empties ``TB_TOP_KNOWN_FAIL``, so no known failure hides a kill. It also passes
+``+stop_on_error`` to the accumulator's and the result store's testbenches, which then end at
+their first error, because a row needs only the verdict. A passing run is the same with or
+without it. It compiles with the same C++ optimization as ``make test``, apart from the
+accumulator's testbench (below). A top-level row also passes ``TB_TOP_ONLY`` with the tests of
 every top-level target in the table, so its simulator has processes for those tests alone and
 Verilator drops the tasks of every other test. A row compiled with every test took over 900 s
 on one core once the host injection tests were in. All top-level rows name the same tests, so
 they compile the same simulator apart from the mutated line and share the rest through
 ccache (below). The baseline compiles that same simulator, so it also fills the cache for
-the rows. The unit testbenches keep their optimization. Compiled without it, the
-accumulator's three builds took 152 s instead of 250 s on one core, but one run of its
-testbench then took 126 s.
+the rows. The result store's and the fine estimator's testbenches keep their optimization.
+The accumulator's testbench is compiled without it (``-O0``) in a mutation run. Its one
+initial process, with every test task inlined, takes GCC 155 s at ``-Os`` and 19 s at
+``-O0``, and the accumulator is inlined into the testbench's class, so a mutation changes the
+largest files and ccache saves little. A row's run ends at its first error, so the slower
+simulation costs little unless that error comes late (Run time).
 
 Each row builds in a tree of its own, ``build/mutants/<id>/tree/``, which holds the mutated
 copy as ``rtl/`` and links to the repository's ``Makefile``, ``dv/`` and ``sw/``. make runs in
@@ -2314,9 +2320,7 @@ Targets
    * - Target
      - Rows
    * - ``accum-run-0``
-     - M0002 to M0005, M0016 to M0018, M0034, M0035
-   * - ``test-accum``
-     - M0001
+     - M0001 to M0005, M0016 to M0018, M0034, M0035
    * - ``fine-directed-default``
      - M0006, M0007, M0019 to M0022, M0038
    * - ``test-fine``
@@ -2345,9 +2349,12 @@ builds, four runs), ``test-fine`` (three builds, ten runs) and a top-level test 
 one simulator. M0012, M0026 and M0028, in the ring writer, named top-level tests before and
 are killed by the result store's unit test, which covers the ring on its own. M0027, the
 ring's halted flag out of reset set, survived ``result-run-0`` and keeps
-``test-top-registers``, which reads STATUS after reset. M0001 and M0015 keep their tests
-until a run has shown a shorter target that kills them (``accum-run-0`` and the power-up run
-of ``reset_first`` at one of the seeds that give M0015's state are the candidates).
+``test-top-registers``, which reads STATUS after reset. M0001, ready shown outside the idle
+state, is killed in ``accum-run-0`` at the first maintenance request, where the
+accumulator's assertion that a request in the idle state sees ready fails
+(``make mutants MUTANT_IDS=M0001``). M0015 keeps its test until a run has shown a shorter
+target that kills it (the power-up run of ``reset_first`` at one of the seeds that give its
+state is the candidate).
 
 M0031 to M0033 were drawn from the self-test's new lines with ``--since``. M0032 and M0033
 first named ``test-top-selftest``, which never reaches a timeout, and now name the timeout
@@ -2408,9 +2415,11 @@ testbenches and the result store were run with ``make mutants MUTANT_IDS=...`` a
 single runs they name now. ``accum-run-0``, ``fine-directed-default`` and ``result-run-0``
 passed their baselines, and M0002 to M0007, M0012, M0016 to M0022, M0026, M0028 and M0034
 to M0038 were killed. The run's last line read ``22 rows: 20 killed, 0 proved equivalent, 0
-waived by argument, 1 survived (0 known), 0 build errors, 1 other``. M0027 survived ``result-run-0`` and is still killed by ``test-top-registers``. M0001
-stopped at the 900 s time-out while the machine was out of memory, which is no verdict, so
-it keeps ``test-accum``. The rows on unchanged targets were not rerun.
+waived by argument, 1 survived (0 known), 0 build errors, 1 other``. M0027 survived ``result-run-0`` and is still killed by ``test-top-registers``. M0001,
+which named ``test-accum`` then, stopped at the 900 s time-out, which is no verdict. Its row
+compiled the three builds of ``test-accum`` on one core, and the three did not fit in the
+time-out. It now names ``accum-run-0`` (Targets above). The rows on unchanged targets were
+not rerun.
 
 ``make mutant-proofs`` proves all six proofs: M0008 in each build (448, 437 and 420 s),
 M0029 (1,560 s), M0030 (680 s) and M0030 in the wide build (592 s). These wall times come
@@ -2442,10 +2451,17 @@ CPU. Before, nineteen of these rows named ``test-accum`` (290 s each in
 6,741 s of CPU in the last ``.ci/run`` (README), and the rows on unchanged targets were not
 measured again, so no new total for the table is given here.
 
-The C++ optimization stays as in ``make test``. Most of a row's compile comes from the cache
-at whatever level the first row compiled it, and every run of a target would be slower at
-``-O0``, so a lower level would save little compile and cost run time in every row. This
-was reasoned, not measured.
+The 22 unit rows were run together with ``make mutants MUTANT_IDS=<the 22 rows>
+MUTANT_RECORD=<file> NPROC=2`` under ``taskset`` on two cores, after ``make test`` of the
+three unit tests (so no baseline ran) and with an empty ccache: 783 s of wall time and 1,351 s
+of CPU for the rows, 21 killed and M0008 proved equivalent. The accumulator's ten rows took
+1,131 s of it: 19 to 129 s for seven rows, and 196, 206 and 355 s for M0016, M0035 and M0034,
+whose first error comes late in the run. Their builds took 18 to 95 s without optimization,
+where rows at ``-Os`` took 193 s (M0003) to 302 s (M0002) when the cache held only an
+earlier row, and a cold ``-Os`` build of the default build took 324 s of GCC on one core. A
+late kill costs more at ``-O0``, because the run is about 3.3 times slower (M0016 ran 180 s
+to its assertion, against 55 s at ``-Os``). The result store's rows took 8 to 50 s, the fine
+estimator's 9 to 12 s and M0008, on the whole of ``test-fine``, 67 s.
 
 Memory is the limit of ``MUTANT_JOBS``. ``make build-top-0 MUTANT=1 NPROC=1``, the compile
 of a top-level row, took 166 s and its largest process 2,491 MB, so eight top-level rows
@@ -2948,8 +2964,8 @@ times faster. A whole ``make mutants`` run was not measured in this arrangement.
 The accumulator rows share far less. M0001 built cold in 695 s and M0002 in 376 s, with 15
 of its 178 compiles found in the cache, and the two rows took 830 s of CPU time in all. The
 testbench flattens the accumulator into one class, so a change in a bank alters most of the
-generated C++, and each row compiles the three builds of ``test-accum``. With eight such rows
-they are likely the larger part of ``make mutants`` now.
+generated C++. The accumulator rows now compile the default build alone, without
+optimization (Mutation testing, Run time).
 
 Run time of CI
 ~~~~~~~~~~~~~~
