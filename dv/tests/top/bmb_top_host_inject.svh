@@ -877,39 +877,21 @@
         hi_clean_read(ArmBank, ArmRow ^ 1, '0, check, "another row while armed");
         hi_clean_read(ArmBank ^ 4, ArmRow, '0, check, "another bank while armed");
         arm_read_ctrl(32'h10 | InjectArm, "after writes to other words");
-        fork
-          begin
-            arm_case("single data bit", ArmBank, ArmRow, arm_data, arm_check, 1, MacroWidth'(1) << 9, 0);
-          end
-        join
-        fork
-          begin
-            arm_case("single check bit", ArmBank, ArmRow, arm_data, arm_check, 2,
-                     MacroWidth'(1) << (per_slice + 4), 0);
-          end
-        join
-        fork
-          begin
-            arm_case("double", ArmBank, ArmRow, arm_data, arm_check, 0,
-                     (MacroWidth'(1) << 7) | (MacroWidth'(1) << 19), 0);
-          end
-        join
-        fork
-          begin
-            arm_case("folded row bit", ArmBank, ArmRow, arm_data, arm_check, 1, 0, 14'(1) << 2);
-          end
-        join
-        fork
-          begin
-            arm_case("folded bank bit", ArmBank, ArmRow, arm_data, arm_check, 0, 0, 14'(1) << (rows + 1));
-          end
-        join
-        fork
-          begin
-            arm_case("bit above the check bits", ArmBank, ArmRow, arm_data, arm_check, 0,
-                     MacroWidth'(1) << (MacroWidth - 6), 0);
-          end
-        join
+        // One call in a loop, because every call of arm_case is inlined into the test with all
+        // the tasks under it, about a megabyte of C++ each
+        begin
+          string case_names[6] = '{"single data bit", "single check bit", "double",
+                                   "folded row bit", "folded bank bit", "bit above the check bits"};
+          int unsigned case_slices[6] = '{1, 2, 0, 1, 0, 0};
+          bit [MacroWidth-1:0] case_flips[6] = '{MacroWidth'(1) << 9,
+                                                 MacroWidth'(1) << (per_slice + 4),
+                                                 (MacroWidth'(1) << 7) | (MacroWidth'(1) << 19),
+                                                 0, 0, MacroWidth'(1) << (MacroWidth - 6)};
+          bit [13:0] case_folds[6] = '{0, 0, 0, 14'(1) << 2, 14'(1) << (rows + 1), 0};
+          for (int index = 0; index < 6; index++)
+            arm_case(case_names[index], ArmBank, ArmRow, arm_data, arm_check, case_slices[index],
+                     case_flips[index], case_folds[index]);
+        end
       end
     join
 
