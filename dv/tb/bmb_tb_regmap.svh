@@ -116,3 +116,48 @@ class bmb_tb_regmap;
   endfunction
 
 endclass
+
+// Register accesses by name. Verilator inlines every task of the testbench top at each call,
+// so the work of an access sits here in a class, which it compiles once, and the tasks of the
+// top only call it.
+class bmb_tb_host;
+  bmb_tb_regmap regs;
+  bmb_tb_apb apb;
+  bmb_tb_axi_mem axi;
+  bmb_tb_sb sb;
+  bit ring_enabled;
+  int unsigned errors;
+
+  function new(bmb_tb_regmap regs, bmb_tb_apb apb, bmb_tb_axi_mem axi, bmb_tb_sb sb);
+    this.regs = regs;
+    this.apb = apb;
+    this.axi = axi;
+    this.sb = sb;
+  endfunction
+
+  function bit [ApbAddrBits-1:0] addr(string name, int index);
+    bit [ApbAddrBits-1:0] value;
+    if (!regs.lookup(name, index, value)) begin
+      $display("TB ERROR: register %s is not in the map", name);
+      errors++;
+    end
+    return value;
+  endfunction
+
+  task write(string name, bit [31:0] value, int index);
+    // Enabling the ring restarts its pointers (Registers and interrupts, Ring control)
+    if (name == "RING_CTRL" && value[0] && !ring_enabled) begin
+      axi.new_ring();
+      sb.ring_pointer = 0;
+    end
+    if (name == "RING_CTRL") ring_enabled = value[0];
+    if (name == "RING_SIZE") axi.ring_bytes = 16 << value[4:0];
+    apb.wr(addr(name, index), value);
+    if (name == "TS_PRESCALE") sb.ts_prescale_change(tb_cycle, value[15:0]);
+    sb.shadow_update(name, value, index);
+  endtask
+
+  task read(string name, output bit [31:0] value, input int index);
+    apb.rd(addr(name, index), value);
+  endtask
+endclass

@@ -120,6 +120,7 @@ module bmb_tb_top;
   bmb_tb_sb      sb;
   bmb_tb_cover   cover_counts;
   bmb_tb_regmap  regs;
+  bmb_tb_host    host;
 
   string test_name;
   int unsigned seed;
@@ -354,6 +355,7 @@ module bmb_tb_top;
     sb = new(Cfg);
     cover_counts = new;
     regs = new(Cfg);
+    host = new(regs, apb, axi, sb);
     env_sb = sb;
     env_cover = cover_counts;
     $display("TEST %s build %0d (%0d pixels, %0d coarse bins, %0d fine bins, %0d-bit counters) seed %0d",

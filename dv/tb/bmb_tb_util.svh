@@ -210,7 +210,8 @@
   endfunction
 
   task automatic finish_test();
-    int unsigned total = failures + sb.errors + axi.violations + apb.errors;
+    int unsigned testbench = failures + host.errors;
+    int unsigned total = testbench + sb.errors + axi.violations + apb.errors;
     $display("FIGURE cycles %0d scanned_pixels %0d ctx_checked %0d records %0d checked %0d ring %0d ring_skipped %0d",
              cycle, sb.scanned_pixels, sb.ctx_checked, sb.res_count, sb.res_checked,
              sb.ring_records, sb.ring_skipped);
@@ -228,7 +229,7 @@
     if (total == 0) $display("PASS %s", test_name);
     else begin
       $display("FAIL %s (%0d errors: testbench %0d, scoreboard %0d, AXI %0d, APB %0d)", test_name,
-               total, failures, sb.errors, axi.violations, apb.errors);
+               total, testbench, sb.errors, axi.violations, apb.errors);
       $fatal(1, "test failed");
     end
     $finish;
