@@ -82,6 +82,15 @@ task and its entry in ``run_test``. Each entry must fit on one line
 (``"ring": test_ring();``), and the build stops on a line it cannot read or on a name given
 twice.
 
+Because every call of a task is inlined, the generated C++ grows with the number of calls.
+So the register accesses by name do their work in a class of their own (``bmb_tb_host`` in
+``dv/tb/bmb_tb_regmap.svh``), which is compiled once, and ``reg_write``, ``reg_read`` and
+``reg_addr`` of the testbench top only call it. A test that runs one long sequence with
+several sets of values loops over a table of the values instead of calling the sequence once
+per set (the armed cases of ``test_host_inject_arm``). The small and wide builds give a
+process only to the tests of their own lists (``TB_TOP_ONLY_1`` and ``TB_TOP_ONLY_2`` in
+``dv/tb/Makefile.inc``), and any other test fails there as an unknown test.
+
 Every make target takes its sources from ``$(RTL)`` and writes under ``$(BUILD)``, so a
 mutation run can point both at a copy. ``make build-top`` only compiles the three
 simulators, and every ``test-top-<name>`` has a ``build-top-<name>`` that only compiles its
@@ -2880,6 +2889,53 @@ design's assertion sampling into the slow class), so both stay out. The runs bef
 change also split the test's own cost. Of its 194 s, 51 s are coverage counting (against the
 simulator compiled with ``COVERAGE=0``), and switching the design's assertions off at run
 time saved another 38 s.
+
+Inlined calls and the builds' own tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the sorting, the test processes of the default build had grown to 72.0 MB of C++,
+about two thirds of its compile time. Two things made them large. The register accesses by
+name were inlined at about 5,600 calls, and ``test_host_inject_arm`` alone was 17 MB, of
+which 9.4 MB were its seven inlined calls of ``arm_case``. With the accesses in
+``bmb_tb_host`` and six of those calls in one loop (Environment), the test processes are
+50.8 MB. The small and wide builds now compile only their own tests, and their test
+processes, constructors and coverage table together are 13.3 MB in the small build.
+
+The builds below ran with ``NPROC=2`` and ``CCACHE_DISABLE=1`` on the development machine at
+load averages of 10 to 13 on its eight cores. The small and wide builds were not measured
+before the change, when each compiled every test like the default build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Target
+     - Before, CPU
+     - After, CPU
+   * - ``make build-top-0``
+     - 573 s
+     - 333 s
+   * - ``make build-top-1``
+     - not measured
+     - 143 s
+   * - ``make build-top-2``
+     - not measured
+     - 168 s
+
+The tests print the same ``TEST``, ``FIGURE``, ``COVER`` and ``PASS`` lines from the old and
+the new default simulator in ``test-top-host_inject_arm``, ``test-top-registers``,
+``test-top-registers_header`` and ``test-top-maint_throughput`` (276 s and 293 s of CPU
+time, the second beside another run on the loaded machine).
+
+The run time is set by the design. ``perf record`` on ``test-top-throughput`` put 70% of
+the samples in the evaluation of the design and of the bound testbench modules, 11% in
+``VerilatedContext::assertCtlGet`` and ``assertOnMask`` (Verilator's check whether an
+assertion is on, one call per assertion and evaluation), 6% in Verilator's scheduler, 5% in
+its timing runtime, 4% in the C++ library, 1.5% in the testbench classes and 1% in the test
+processes. ``test-top-maint_throughput`` gave much the same split. An evaluation at ``-O2``
+(fast class and runtime library, 210 s of CPU time for that part of the compile) ran
+``test-top-maint_throughput`` in 313 s against 293 s at ``-O1`` side by side, so the
+evaluation stays at ``-O1``.
 
 Mutation rows
 ~~~~~~~~~~~~~
