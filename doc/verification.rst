@@ -745,8 +745,10 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        backward jump at the next marker. Markers pause for 12,000 cycles, then one clean
        frame with a target in every fourth pixel
      - :doc:`fine` (Watchdog), :doc:`sequencer` (Abort), :doc:`interface` (Aborted frames
-       and watchdogs): at least one abort whose first sequence record leaves while scan
-       words of the estimated frame are still to come, records with cause 0 or 4 only and at
+       and watchdogs): at least one abort that comes while scan words of the given-up
+       pixels are still to come, the aborted frame's first sequence record only once that
+       scan has ended (:doc:`sequencer`, Records of an aborted frame), records with cause 0
+       or 4 only and at
        least one cause 4 in each estimated frame, 128 sequence records per aborted frame
        after them, the clean frame all cause 0, every record in the ring, ``WATCHDOGS`` at
        least the pixels given up, ``STATUS.IDLE`` at the end, per pixel accepted events
@@ -1742,20 +1744,15 @@ One test is listed at present.
      - Expected
      - Seen
    * - ``test-top-abort_after_give_up``
-     - ``WATCHDOG`` 8 and the one-bank stream in frame 1's coarse phase, so all 128 pixels of
-       frame 0 are given up and its last record leaves 4,000 cycles into the estimation
-       with 6,204 of 8,192 scan words still to come. ``MARKER_TIMEOUT`` turned on at 1
-       19 cycles later aborts frame 1
-     - Frame 1's 128 sequence records, the rest of the scan ended and its words in
-       ``LOSS``, the next frames estimated and ``STATUS.IDLE`` back (:doc:`fine`, Watchdog,
-       :doc:`sequencer`, Abort)
-     - Frame 1's first sequence record leaves 20 cycles after the abort. About 150 cycles
-       after frame 0's last record the estimator assertion that words of half 1 come only
-       while a frame is estimated or dropped fails and stops the run. With assertions off,
-       no later frame, estimated or aborted, gets a record, the fine events of frame 2 are
-       rejected as outside a phase and ``STATUS.IDLE`` never returns.
-       ``WATCHDOG`` 6 and 10 (abort 100 cycles after the last record) and 8 with a backward
-       jump stop at the same assertion
+     - ``WATCHDOG`` 6 and the one-bank stream in frame 3's coarse phase, so all 128 pixels of
+       frame 2 are given up with 6,895 scan words still to come. ``MARKER_TIMEOUT`` turned on
+       at 1 aborts frame 3 23 cycles later
+     - Every event that the scoreboard counts as dropped in ``DROPPED`` and every clip
+       report equal to the clip counts of the pixel's words (:doc:`interface`, Events)
+     - Pixel 34 gets a clip report of 10 whose words held no clip count in the scoreboard,
+       and ``DROPPED`` reads 27,118 against the scoreboard's 27,128. The host's totals are
+       exact (accepted events equal counts plus ``LOSS`` for every pixel), all four aborts
+       meet a running scan, and every record is right. Which side is wrong was not traced
 
 Three tests were written from the design review of this release before the fixes they
 check and failed on the design of that time:
