@@ -214,10 +214,13 @@ Accepted events equal counts plus losses
    When the scan delivers the pixel's last word of that half, the accepted count must equal
    the sum of the delivered counts and clip counts plus the events dropped for that pixel
    and half. In a test that allows no loss the drops must be zero, and more counts than
-   accepted events always fail. Each clip report must equal the clip counts of the words
-   just scanned. A readout stopped by a deadline or an abort, and an empty after an abort,
-   send loss reports for the pixels they did not deliver in full. When the half takes
-   events again and at the end of the test, the events those readouts left undelivered
+   accepted events always fail. A pixel's clip report comes in the cycle after its last word
+   and must equal the clip counts of the words just scanned. A readout stopped by a deadline
+   or an abort, and an empty after an abort, send loss reports for the pixels they did not
+   deliver in full. The empty engine can report a pixel in the cycle in which the scan hands
+   out that pixel's last word of the other half, so the monitor takes each cycle's report
+   before its scan word, and that report counts as a loss report. When the half takes events
+   again and at the end of the test, the events those readouts left undelivered
    (less the counters delivered for the pixel in progress) are balanced against their
    reports. At the end every pixel's ``LOSS`` counter must equal its clip and loss reports
    plus its drops, and ``ACCEPTED``, ``DROPPED`` and every ``REJ_*`` counter must equal the
@@ -1733,26 +1736,7 @@ its stimulus, the expected and the seen result and the section that decides it. 
 still runs and prints its figures and its failure, but does not fail the run. A listed test
 that passes prints a note that it should be taken off the list.
 
-One test is listed at present.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 30 25 25
-
-   * - Target
-     - Stimulus
-     - Expected
-     - Seen
-   * - ``test-top-abort_after_give_up``
-     - ``WATCHDOG`` 6 and the one-bank stream in frame 3's coarse phase, so all 128 pixels of
-       frame 2 are given up with 6,895 scan words still to come. ``MARKER_TIMEOUT`` turned on
-       at 1 aborts frame 3 23 cycles later
-     - Every event that the scoreboard counts as dropped in ``DROPPED`` and every clip
-       report equal to the clip counts of the pixel's words (:doc:`interface`, Events)
-     - Pixel 34 gets a clip report of 10 whose words held no clip count in the scoreboard,
-       and ``DROPPED`` reads 27,118 against the scoreboard's 27,128. The host's totals are
-       exact (accepted events equal counts plus ``LOSS`` for every pixel), all four aborts
-       meet a running scan, and every record is right. Which side is wrong was not traced
+No test is listed at present.
 
 Three tests were written from the design review of this release before the fixes they
 check and failed on the design of that time:

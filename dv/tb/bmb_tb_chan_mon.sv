@@ -19,15 +19,18 @@ module bmb_tb_chan_mon
 
   always @(posedge clk_i) begin
     if (tb_checks_on && rst_n && env_sb != null) begin
+      // Reports go in before words. A pixel's clip report comes in the cycle after its last
+      // word, so a report in the cycle of that word is a loss report of the empty engine and
+      // must not take the word's expected clip count.
+      if (clip_valid) begin
+        env_sb.clip_report(clip);
+        env_cover.clip_reports++;
+      end
       if (scan_valid && scan_ready) begin
         env_sb.scan_word(scan);
         env_cover.scan_words++;
       end
       if (scan_valid && !scan_ready) env_cover.scan_stalls++;
-      if (clip_valid) begin
-        env_sb.clip_report(clip);
-        env_cover.clip_reports++;
-      end
       if (ctx_valid) begin
         env_sb.context_entry(ctx);
         env_cover.ctx_entries++;

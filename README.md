@@ -218,10 +218,7 @@ decision (see the fine estimator's Testbench files section). The range must stil
   an aborted frame therefore start only once no scan of half 1 runs (Sequencer document,
   Records of an aborted frame), and an assertion of `bmb_seq` checks it.
   `make test-top-abort_after_give_up` reaches that case in four aborts and finds the
-  records right, but it is a known failure: with the one-bank stream and `WATCHDOG` 6,
-  pixel 34 gets a clip report of 10 where the scoreboard saw no clip count, and `DROPPED`
-  reads 10 below the scoreboard's count. The host's per-pixel totals are exact. Whether the
-  block or the scoreboard classes those 10 events wrongly was not traced.
+  records, `DROPPED` and every pixel's `LOSS` right.
 - An emptied half is free again within 2,600 cycles on an idle port (2,571 measured for one
   phase of the port schedule, `make test-accum`). The other 15 phases were not measured.
 - Not specified: how long after `STATUS.IDLE` the last loss report is in `LOSS` (about three
