@@ -464,8 +464,15 @@ above misses hold. Each run takes hours on a shared machine, and at most two run
    * - Unit
      - State
    * - ``bmb_fine`` (small build)
-     - One run at two cores, killed by the kernel for lack of memory at 8.2 GB in the first
-       detailed routing pass (1,547 violations at 40% of the pass).
+     - ``make pnr UNIT=bmb_fine`` on this release under the present budgets, at two cores:
+       every net routed (39,450), 0 violations, hold +15.0 ps (WC) and +32.4 ps (BC), setup
+       +221.7 ps at the fast corner, but setup −22.1 ps at the slow corner on one endpoint,
+       from ``timestamp_i[0]`` to the stale flag of ``res_o`` (bit 120). That path crosses
+       the unit without a flop and gets 35% of the period inside it. The next worst setup
+       slack is +30.1 ps. 37,952 cells, 4,894.1 µm², 11.3 GB in detailed routing, 2 h 54 min.
+       ``make gate-reset UNIT=bmb_fine`` found 6 of 7 outputs X before reset and all 7
+       (200 bits) known after it. An earlier run under the former budget was killed for
+       lack of memory at 8.2 GB.
    * - ``bmb_result`` (small build)
      - One run at two cores, stopped at 13.2 GB, 30% into the first detailed routing
        pass with 2,792 violations, to leave memory for other jobs. Placement had ended

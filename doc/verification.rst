@@ -1412,11 +1412,11 @@ again (through ``dv/tests/run_tests.py``, as ``make test`` does) and passed, apa
        (small simulator): 8 before, 24 during, the rest after, none dropped
      - no record lost
    * - ``test-top-axi_wfirst``
-     - known failure (below): 93 bursts under the first memory, then a deadlock under the
+     - passes. Before its fix (Known failures, below) 93 bursts under the first memory, then a deadlock under the
        second one with AWVALID high and WVALID low
      - no deadlock, no record lost
    * - ``test-top-maint_write_busy``
-     - known failure (below): all 12 writes taken, worst GO read 8 cycles
+     - passes. Before its fix (Known failures, below) all 12 writes taken, worst GO read 8 cycles
      - PSLVERR on every write
    * - ``test-top-turnaround_late``
      - ``TURNAROUND`` 12,064 cycles after frame 1's gap (frame 0's scan stopped at its
