@@ -268,22 +268,22 @@ wall time is only a guide. The clock pin is placed first and kept clear of the o
      - ``bmb_seq``
      - Unit
    * - Unrouted signal nets
-     - 0 of 6,438
+     - 0 of 6,788
      -
    * - Violations after detailed routing
      - 0
      -
    * - Worst setup slack, slow corner (WC)
-     - 22.4
+     - 17.4
      - ps
    * - Worst hold slack, slow corner (WC)
-     - 20.4
+     - 23.7
      - ps
    * - Worst setup slack, fast corner (BC)
-     - 181.4
+     - 177.3
      - ps
    * - Worst hold slack, fast corner (BC)
-     - 17.9
+     - 14.8
      - ps
    * - Total negative slack, both checks, both corners
      - 0.0
@@ -292,19 +292,19 @@ wall time is only a guide. The clock pin is placed first and kept clear of the o
      - 1,852
      -
    * - Standard cells after routing (without fill, decap and tap cells)
-     - 6,311
+     - 6,664
      -
    * - Standard cell area after routing
-     - 823.8
+     - 859.1
      - µm²
    * - Core
-     - 70.4 × 70.2 (16.7% used)
+     - 72.3 × 72.1 (16.5% used)
      - µm
    * - Pins with a minimum and a maximum delay
      - 5,469 of 5,469 (``clk_i`` aside)
      -
    * - Wall time of the flow
-     - 0 h 42 min
+     - 0 h 55 min
      -
 
 The worst setup paths run from the timestamp flops to ``timestamp_o``, whose output delay is

@@ -180,7 +180,7 @@ target that measured it.
 | Lost markers move no phase boundary | lost markers at every frame boundary, two and three in a row, across the sequence wrap and with re-grids: every record exact with the degraded flag of its frame, both invariants exact, `SHOTS_LOST` and `DEGRADED_FRAMES` as the model has them | `make test-top-lost_markers`, `make test-top-marker_wrap`, `make test-top-regrid` |
 | Corner cases in the small and wide builds | a return in the first and the last coarse bin, two targets in one coarse bin, a saturated retroreflector bin with 10-bit and 14-bit counters and its clip count, an ECC error during the peak search: every record exact against the model, both invariants exact | `make test-top-small-corners` and the `small-` and `wide-` forms of `corners`, `two_bin`, `clip_fine`, `ecc_mid_search` |
 | 450 MHz in ASAP7 (slow corner, before placement) | met: worst setup slack +221.7 ps (a bank's address error flag into the accumulator's error counters), 0 failing endpoints of 47,237; every path of the result store at least +363.1 ps after its two timing fixes (+74.9 ps before); every output from a flop; 359,042 cells, 128,038 um^2 with 27 macros; worst slack and cells of every unit in the report | `make synth` |
-| Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | under unit port budgets that add up to the period on every crossing: `bmb_seq` of this release clean, 0 unrouted nets, 0 violations, worst setup +22.4 ps (WC) and +181.4 ps (BC), worst hold +20.4 ps (WC) and +17.9 ps (BC), 6,311 cells, 824 um^2. `bmb_accum_bank` with three macros routed with 0 unrouted nets and 0 violations, setup +236.8 ps (WC) and +656.4 ps (BC), but hold −21.0 ps (WC) and −1.4 ps (BC), so not clean (known issues). `bmb_peak` of this release clean, 0 unrouted nets, 0 violations, setup +134.3 ps (WC) and +243.8 ps (BC), hold +17.0 ps (WC) and +24.4 ps (BC), 31,787 cells, 4,270.5 um^2. `bmb_fine` (small build) routed with 0 unrouted nets and 0 violations, hold +15.0 ps (WC) and +32.4 ps (BC), setup +221.7 ps (BC) but −22.1 ps (WC) on one endpoint, so not clean (known issues). A clean layout of an earlier release under the former 30% budget: `bmb_regs` (+564.4 ps, +37.0 ps). Not met for the other units (known issues). No clock uncertainty or derate in these slacks | `make pnr UNIT=bmb_seq`, `make pnr UNIT=bmb_peak`, `make pnr UNIT=bmb_fine`, `make pnr UNIT=bmb_accum_bank NUM_CORES=4` |
+| Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | under unit port budgets that add up to the period on every crossing: `bmb_seq` of this release clean, 0 unrouted nets, 0 violations, worst setup +17.4 ps (WC) and +177.3 ps (BC), worst hold +23.7 ps (WC) and +14.8 ps (BC), 6,664 cells, 859 um^2. `bmb_accum_bank` with three macros routed with 0 unrouted nets and 0 violations, setup +236.8 ps (WC) and +656.4 ps (BC), but hold −21.0 ps (WC) and −1.4 ps (BC), so not clean (known issues). `bmb_peak` of this release clean, 0 unrouted nets, 0 violations, setup +134.3 ps (WC) and +243.8 ps (BC), hold +17.0 ps (WC) and +24.4 ps (BC), 31,787 cells, 4,270.5 um^2. `bmb_fine` (small build) routed with 0 unrouted nets and 0 violations, hold +15.0 ps (WC) and +32.4 ps (BC), setup +221.7 ps (BC) but −22.1 ps (WC) on one endpoint, so not clean (known issues). A clean layout of an earlier release under the former 30% budget: `bmb_regs` (+564.4 ps, +37.0 ps). Not met for the other units (known issues). No clock uncertainty or derate in these slacks | `make pnr UNIT=bmb_seq`, `make pnr UNIT=bmb_peak`, `make pnr UNIT=bmb_fine`, `make pnr UNIT=bmb_accum_bank NUM_CORES=4` |
 | Every output known after reset from an all-X start, gate level | whole block, netlist of `make synth`: all 6 control outputs (AXI valids and ready, `pready_o`, `pslverr_o`, `irq_o`) and all 19 outputs known 4 cycles after reset, 11 of 19 X before it; `bmb_seq` layout of this release: all 21 outputs (268 bits) known; `bmb_peak` layout of this release: all 5 outputs (71 bits) known; `bmb_accum_bank` layout of this release (not clean): all 20 outputs (242 bits) known | `make gate-reset-top`, `make gate-reset UNIT=bmb_seq`, `make gate-reset UNIT=bmb_peak`, `make gate-reset UNIT=bmb_accum_bank` |
 | Every deliberate test bug killed or proved equivalent, at most two waived by argument | the whole table of 39 rows in `.ci/run`: 34 killed, 2 proved equivalent in every build (M0008 by eqy, M0029 by a Yosys `sat` miter, both proved again by `make mutant-proofs` on the changed RTL), 2 waived by argument (M0010, and M0030 in the small build only; M0030 is proved by eqy in the default and wide builds), 1 survived (M0015, killed afterwards by four added power-up seeds of `test-top-reset_first` in `make mutants MUTANT_IDS=M0015`), 0 build errors; 5,134 s of CPU | `make mutants`, `make mutant-proofs` |
 | 90% of lines and branches of the RTL, block and each unit, and every cover point of the test plan | block 97.0% of lines and 97.5% of branches; ingress 100.0/100.0, accumulator 97.7/99.6, peak search 100.0/100.0, fine estimator 96.3/94.2, sequencer 99.5/99.3, result store 97.0/100.0, registers 98.3/97.4 (lines/branches %, no exclusion), over all 105 tests; every cover point of the test plan hit, `cover_sweep_queued_record` once (`make test-top-sweep_queued`) | `make coverage` after `make test`, in `.ci/run` |
