@@ -2450,18 +2450,13 @@ the table now gives the right lines.
 Verdicts
 ~~~~~~~~
 
-The last run of the whole table was ``make mutants`` in ``.ci/run`` before the targets of
-this version (see the README's measured results): 35 of the 39 rows killed, M0008 and M0010
-waived by argument, M0029 and M0030 proved equivalent. Since then the rows of the unit
-testbenches and the result store were run with ``make mutants MUTANT_IDS=...`` against the
-single runs they name now. ``accum-run-0``, ``fine-directed-default`` and ``result-run-0``
-passed their baselines, and M0002 to M0007, M0012, M0016 to M0022, M0026, M0028 and M0034
-to M0038 were killed. The run's last line read ``22 rows: 20 killed, 0 proved equivalent, 0
-waived by argument, 1 survived (0 known), 0 build errors, 1 other``. M0027 survived ``result-run-0`` and is still killed by ``test-top-registers``. M0001,
-which named ``test-accum`` then, stopped at the 900 s time-out, which is no verdict. Its row
-compiled the three builds of ``test-accum`` on one core, and the three did not fit in the
-time-out. It now names ``accum-run-0`` (Targets above). The rows on unchanged targets were
-not rerun.
+The last run of the whole table was ``make mutants`` in ``.ci/run`` with the targets of this
+version (see the README's measured results). Its last line read ``39 rows: 35 killed, 2
+proved equivalent, 2 waived by argument, 0 survived (0 known), 0 build errors, 0 other``.
+M0008 and M0029 are the proved rows, and M0010 and M0030 the waived ones. Before that,
+M0001, which named ``test-accum`` then, stopped at the 900 s time-out, which is no verdict.
+Its row compiled the three builds of ``test-accum`` on one core, and the three did not fit
+in the time-out. It now names ``accum-run-0`` (Targets above).
 
 ``make mutant-proofs`` proves all six proofs: M0008 in each build (448, 437 and 420 s),
 M0029 (1,560 s), M0030 (680 s) and M0030 in the wide build (592 s). These wall times come
@@ -3185,10 +3180,8 @@ on eight cores depend on the mutant rows (Mutation rows), which ended 3,228 s af
 start and set the length of that run.
 
 The whole run was last measured on a fresh clone with an empty HOME and eight cores, with
-the tests of this release, while two layout runs and a gate-level check shared the machine
-for its first half hour. It took 3,095 s and 21,265 s of CPU, so it misses the 30 minutes on
-eight cores. The mutants stage failed on M0015 (Mutation testing), which the power-up seeds
-added afterwards kill. The run was not repeated.
+the tests of this release, while a layout run shared the machine. It took 2,915 s and
+18,860 s of CPU, so it misses the 30 minutes on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -3198,32 +3191,30 @@ added afterwards kill. The run was not repeated.
      - Wall
      - CPU
    * - lint
-     - 8 s
-     - 33 s
-   * - test (105 tests, six simulators)
-     - 2,165 s
-     - 15,161 s
+     - 9 s
+     - 36 s
+   * - test (108 tests, six simulators)
+     - 2,251 s
+     - 14,494 s
    * - coverage
-     - 8 s
-     - 8 s
+     - 6 s
+     - 6 s
    * - elab
-     - 10 s
-     - 12 s
+     - 9 s
+     - 11 s
    * - formal (ten proofs)
-     - 78 s
-     - 265 s
+     - 89 s
+     - 274 s
    * - mutant-proofs (six proofs)
-     - 239 s
-     - 652 s
+     - 250 s
+     - 673 s
    * - mutants (39 rows, beside the test stage)
-     - 3,087 s
-     - 5,134 s
+     - 2,906 s
+     - 3,366 s
 
-The run before, with 93 tests, took 1,634 s and 11,477 s of CPU with only a simulator build
-beside it. The CPU total grew by 1.9 times, more than the new tests and the empty engine
-explain, and the share of the shared machine in it was not measured. The run on two cores
-was not measured. At this CPU total its lower bound is 10,633 s (177 min), over the
-120-minute limit.
+The six simulator builds of the test stage took 1,780 s of CPU. The run on two cores was
+not measured. At this CPU total its lower bound is 9,430 s (157 min), over the 120-minute
+limit.
 
 The ``-Wall`` pass waives SYNCASYNCNET, because every assertion's ``disable iff (!rst_ni)``
 reads the reset synchronously. The reset-use pass (``lint-reset-<build>``) defines

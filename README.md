@@ -182,10 +182,10 @@ target that measured it.
 | 450 MHz in ASAP7 (slow corner, before placement) | met: worst setup slack +221.7 ps (a bank's address error flag into the accumulator's error counters), 0 failing endpoints of 47,237; every path of the result store at least +363.1 ps after its two timing fixes (+74.9 ps before); every output from a flop; 359,042 cells, 128,038 um^2 with 27 macros; worst slack and cells of every unit in the report | `make synth` |
 | Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | under unit port budgets that add up to the period on every crossing: `bmb_seq` of this release clean, 0 unrouted nets, 0 violations, worst setup +17.4 ps (WC) and +177.3 ps (BC), worst hold +23.7 ps (WC) and +14.8 ps (BC), 6,664 cells, 859 um^2. `bmb_accum_bank` with three macros routed with 0 unrouted nets and 0 violations, setup +236.8 ps (WC) and +656.4 ps (BC), but hold −21.0 ps (WC) and −1.4 ps (BC), so not clean (known issues). `bmb_peak` of this release clean, 0 unrouted nets, 0 violations, setup +134.3 ps (WC) and +243.8 ps (BC), hold +17.0 ps (WC) and +24.4 ps (BC), 31,787 cells, 4,270.5 um^2. `bmb_fine` (small build) routed with 0 unrouted nets and 0 violations, hold +15.0 ps (WC) and +32.4 ps (BC), setup +221.7 ps (BC) but −22.1 ps (WC) on one endpoint, so not clean (known issues). A clean layout of an earlier release under the former 30% budget: `bmb_regs` (+564.4 ps, +37.0 ps). Not met for the other units (known issues). No clock uncertainty or derate in these slacks | `make pnr UNIT=bmb_seq`, `make pnr UNIT=bmb_peak`, `make pnr UNIT=bmb_fine`, `make pnr UNIT=bmb_accum_bank NUM_CORES=4` |
 | Every output known after reset from an all-X start, gate level | whole block, netlist of `make synth`: all 6 control outputs (AXI valids and ready, `pready_o`, `pslverr_o`, `irq_o`) and all 19 outputs known 4 cycles after reset, 11 of 19 X before it; `bmb_seq` layout of this release: all 21 outputs (268 bits) known; `bmb_peak` layout of this release: all 5 outputs (71 bits) known; `bmb_accum_bank` layout of this release (not clean): all 20 outputs (242 bits) known | `make gate-reset-top`, `make gate-reset UNIT=bmb_seq`, `make gate-reset UNIT=bmb_peak`, `make gate-reset UNIT=bmb_accum_bank` |
-| Every deliberate test bug killed or proved equivalent, at most two waived by argument | the whole table of 39 rows in `.ci/run`: 34 killed, 2 proved equivalent in every build (M0008 by eqy, M0029 by a Yosys `sat` miter, both proved again by `make mutant-proofs` on the changed RTL), 2 waived by argument (M0010, and M0030 in the small build only; M0030 is proved by eqy in the default and wide builds), 1 survived (M0015, killed afterwards by four added power-up seeds of `test-top-reset_first` in `make mutants MUTANT_IDS=M0015`), 0 build errors; 5,134 s of CPU | `make mutants`, `make mutant-proofs` |
-| 90% of lines and branches of the RTL, block and each unit, and every cover point of the test plan | block 97.0% of lines and 97.5% of branches; ingress 100.0/100.0, accumulator 97.7/99.6, peak search 100.0/100.0, fine estimator 96.3/94.2, sequencer 99.5/99.3, result store 97.0/100.0, registers 98.3/97.4 (lines/branches %, no exclusion), over all 105 tests; every cover point of the test plan hit, `cover_sweep_queued_record` once (`make test-top-sweep_queued`) | `make coverage` after `make test`, in `.ci/run` |
+| Every deliberate test bug killed or proved equivalent, at most two waived by argument | the whole table of 39 rows in `.ci/run`: 35 killed, 2 proved equivalent in every build (M0008 by eqy, M0029 by a Yosys `sat` miter, both proved again by `make mutant-proofs`), 2 waived by argument (M0010, and M0030 in the small build only; M0030 is proved by eqy in the default and wide builds), 0 survived, 0 build errors, 0 time-outs; 3,366 s of CPU | `make mutants`, `make mutant-proofs` |
+| 90% of lines and branches of the RTL, block and each unit, and every cover point of the test plan | block 97.0% of lines and 97.5% of branches; ingress 100.0/100.0, accumulator 97.7/99.6, peak search 100.0/100.0, fine estimator 96.3/94.2, sequencer 99.5/99.3, result store 97.0/100.0, registers 98.3/97.4 (lines/branches %, no exclusion), over all 108 tests; every cover point of the test plan hit, `cover_sweep_queued_record` once (`make test-top-sweep_queued`) | `make coverage` after `make test`, in `.ci/run` |
 | Formal proofs at small sizes: order, nothing lost or duplicated, progress | proved by induction: `bmb_fifo` (depths 1, 3 and 4), `bmb_skid`, one ingress lane (accepted equal forwarded plus dropped), the interrupt queue (order, no loss with room, LOST at a full queue) and the ring writer (pointer moves only on OKAY, no burst across 4 KB or the ring's end, AW and W beat counts agree with W allowed ahead of the AW handshake, at most four outstanding, and no response of an earlier ring moves the pointer or the sent count, with no assumption on ENABLE); the record check code as masked parities equal to the bit-serial CRC-8 for every body; the histogram bank at its smallest build (four rows, a queue of 4, 6-bit counters): the scan slot (granted in its phase, no wait of 16 cycles), the maintenance slot (the bank's share of the 24-cycle bound), the queue bookkeeping of a tracked row, the ECC path of that row, the word lemmas of the saturating add and the word properties (a scan read of the row returns every increment pushed before its grant, and counters plus clip count equal the increments pushed), by induction | `make formal` in `.ci/run`: 10 of 10 proofs passed in 78 s on eight cores (`bank` 78 s, `bank_lemma` 45 s, `bank_word` 18 s) |
-| CI within half an hour on eight cores and 90 minutes on two | eight cores: not met, 3,095 s (51.6 min) on a fresh clone with an empty HOME, 21,265 s of CPU: lint 8 s, test 2,165 s wall and 15,161 s CPU (105 tests), coverage 8 s, elab 10 s, formal 78 s, mutant-proofs 239 s, and the mutant rows beside the tests ended 3,087 s after their start (5,134 s CPU). Two layout runs and a gate-level check shared the machine for the first half hour. That run failed one stage, the mutants, on M0015, which the four power-up seeds added afterwards kill (`make mutants MUTANT_IDS=M0015`); the whole run was not repeated. Two cores: not measured (known issues) | `.ci/run` |
+| CI within half an hour on eight cores and 90 minutes on two | eight cores: not met, 2,915 s (48.6 min) on a fresh clone with an empty HOME, 18,860 s of CPU: lint 9 s, test 2,251 s wall and 14,494 s CPU (108 tests, the six simulator builds 1,780 s of CPU), coverage 6 s, elab 9 s, formal 89 s, mutant-proofs 250 s, and the mutant rows beside the tests ended 2,906 s after their start (3,366 s CPU). A layout run shared the machine throughout. Two cores: not measured; at least 9,430 s (157 min) from that CPU total, over the limit (known issues) | `.ci/run` |
 
 The accuracy comparison accepts a record that matches the model with the ambient moved by
 one background step where the floored fixed-point background falls on the other side of a
@@ -311,12 +311,10 @@ decision (see the fine estimator's Testbench files section). The range must stil
 - `make test-top-host_inject` no longer checks that a host `LG_INJECT` is held back while
   `SELFTEST_STATUS.PENDING` is set, because the self-test timeout no longer leaves a long
   PENDING.
-- `.ci/run` on two cores has not been measured, and eight cores no longer meet the
-  half-hour aim. The last run took 3,095 s and 21,265 s of CPU on eight cores while two
-  layouts shared the machine for half of it. That CPU total is 1.9 times the 11,477 s of the
-  run before, more than the 12 new tests and the empty engine explain, so much of it is
-  likely the shared machine, but it was not measured alone. At that total two cores need at
-  least 10,633 s (177 min), over the 120-minute limit. A profile of a top-level test puts 64%
-  of the time in evaluating the design and the testbench's always blocks, 10% in
-  Verilator's assertion control and about a quarter in coverage counters (Verification
-  document, Continuous integration).
+- `.ci/run` on two cores has not been measured, and eight cores do not meet the half-hour
+  aim. The last run took 2,915 s and 18,860 s of CPU on eight cores while a layout shared
+  the machine. At that total two cores need at least 9,430 s (157 min), over the
+  120-minute limit. A profile of `make test-top-throughput` puts about 70% of the time in
+  evaluating the design and the testbench's always blocks, about 11% in Verilator's
+  assertion control and about a quarter in coverage counters (Verification document,
+  Continuous integration).
