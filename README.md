@@ -213,12 +213,6 @@ decision (see the fine estimator's Testbench files section). The range must stil
   still being written has arrived, so with a scan that delivers a word every cycle the
   give-up comes as late as the pixel's last word. The records are right. Seen in a probe of
   the unit testbench, not covered by a committed test.
-- When the fine estimator's last record leaves while the scan still delivers words of
-  given-up pixels, the estimator drops them until its next start. The sequence records of
-  an aborted frame therefore start only once no scan of half 1 runs (Sequencer document,
-  Records of an aborted frame), and an assertion of `bmb_seq` checks it.
-  `make test-top-abort_after_give_up` reaches that case in four aborts and finds the
-  records, `DROPPED` and every pixel's `LOSS` right.
 - An emptied half is free again within 2,600 cycles on an idle port (2,571 measured for one
   phase of the port schedule, `make test-accum`). The other 15 phases were not measured.
 - Not specified: how long after `STATUS.IDLE` the last loss report is in `LOSS` (about three
