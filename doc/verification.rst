@@ -748,8 +748,8 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        backward jump at the next marker. Markers pause for 12,000 cycles, then one clean
        frame with a target in every fourth pixel
      - :doc:`fine` (Watchdog), :doc:`sequencer` (Abort), :doc:`interface` (Aborted frames
-       and watchdogs): at least one abort that comes while scan words of the given-up
-       pixels are still to come, the aborted frame's first sequence record only once that
+       and watchdogs): at least one abort right after a last record that left while
+       scan words of the given-up pixels were still to come, the aborted frame's first sequence record only once that
        scan has ended (:doc:`sequencer`, Records of an aborted frame), records with cause 0
        or 4 only and at
        least one cause 4 in each estimated frame, 128 sequence records per aborted frame

@@ -8,17 +8,17 @@
   real meet_ambient_busy = 12.0;
   stream_e meet_stream = StreamBankConflict;
 
-  // Per point: the estimated frame, the half 1 words seen at its end marker, and whether its
-  // last record left before the trigger gave up waiting
+  // Per point: the estimated frame, the half 1 words seen at its end marker, whether its
+  // last record left before the trigger gave up waiting, and its scan words still to come
+  // at that record
   int meet_frames[$];
   longint unsigned meet_start_words[$];
   bit meet_ended[$];
-  int meet_left_at_abort[$];
+  int meet_left_at_record[$];
 
   // Scan words of half 1 on the unit channel, and for each aborted frame the cycle of its
   // first record with cause sequence and the half 1 words seen by then
   longint unsigned meet_half1_words;
-  longint unsigned meet_last_half1_word;
   longint unsigned meet_first_sequence[int];
   longint unsigned meet_words_at_sequence[int];
 
@@ -28,7 +28,6 @@
       if (u_dut.u_tb_chan_mon.scan_valid && u_dut.u_tb_chan_mon.scan_ready &&
           u_dut.u_tb_chan_mon.scan.half) begin
         meet_half1_words++;
-        meet_last_half1_word = cycle + 1;
       end
       if (u_dut.u_tb_chan_mon.res_valid && u_dut.u_tb_chan_mon.res_ready &&
           u_dut.u_tb_chan_mon.res.status.cause == CauseSequence &&
@@ -92,7 +91,7 @@
     if (ended) trigger = "the last record";
     else trigger = "the trigger gave up waiting for the last record";
     left_at_record = total - (meet_half1_words - start_words);
-    meet_left_at_abort.push_back(left_at_record);
+    meet_left_at_record.push_back(left_at_record);
     $display("FIGURE abort_after_give_up WATCHDOG %0d, %s %0d cycles after %s (cycle %0d): frame %0d %0d cycles into its estimation, %0d records out, %0d given up, %0d of its scan words to come",
              watchdog, how, delay, trigger, last_record, frame, last_record - start_cycle,
              sb.frame_records.exists(frame) ? sb.frame_records[frame] : 0,
@@ -195,9 +194,9 @@
     check_record_count();
     void'(sb.check_abort_records());
 
-    // The meeting: the abort came after the last record while the scan of the given-up
-    // words still ran. The aborted frame's records wait until that scan has ended
-    // (Frame sequencer, Records of an aborted frame).
+    // The meeting: scan words of the given-up pixels were still to come at the last record,
+    // which the abort follows within a few hundred cycles. The aborted frame's records wait
+    // until that scan has ended (Frame sequencer, Records of an aborted frame).
     foreach (meet_frames[point]) begin
       int frame = meet_frames[point];
       longint counts[8] = '{default: 0};
@@ -211,9 +210,9 @@
       if (meet_words_at_sequence.exists(frame + 1))
         left = longint'(total) - longint'(meet_words_at_sequence[frame + 1] - meet_start_words[point]);
       met = "";
-      if (meet_ended[point] && meet_left_at_abort[point] > 0) begin
+      if (meet_ended[point] && meet_left_at_record[point] > 0) begin
         hits++;
-        met = $sformatf(", met with %0d words to come at the abort", meet_left_at_abort[point]);
+        met = $sformatf(", met with %0d words to come at the last record", meet_left_at_record[point]);
         if (left != 0)
           fail($sformatf("frame %0d: first sequence record with %0d scan words of frame %0d to come",
                          frame + 1, left, frame));
