@@ -362,8 +362,9 @@ record gets cause ``CauseWatchdog``, no returns and ``saturated = 0``, and it is
 soon as the output register is free. Every word of the pixel that has not yet arrived is
 taken and dropped when it comes, even while the scan is still on an earlier pixel or after
 the last record has left. If its buffer is already full, the buffer is released. The record
-waits one cycle when a word of that pixel is still being written into its buffer, so that
-the buffer is never left marked full. Estimation then goes on with the next pixel,
+waits while words of that pixel are still being written into its buffer, so that the
+buffer is never left marked full. With a word in every cycle that lasts until the pixel's
+last word, and the buffer is then released. Estimation then goes on with the next pixel,
 and every pixel still gets exactly one record.
 
 A pulse that comes while a given-up pixel's record is still waiting is merged with it. A

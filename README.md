@@ -209,10 +209,6 @@ decision (see the fine estimator's Testbench files section). The range must stil
 - A write response that never comes halts the ring with cause timeout, and the ring then
   waits for that response at every re-arm (`STATUS.RING_REARM`), so only a reset of the
   block and the interconnect brings it back. Records meanwhile are dropped and counted.
-- A watchdog record of the fine estimator waits until every word of its pixel that is
-  still being written has arrived, so with a scan that delivers a word every cycle the
-  give-up comes as late as the pixel's last word. The records are right. Seen in a probe of
-  the unit testbench, not covered by a committed test.
 - An emptied half is free again within 2,600 cycles on an idle port (2,571 measured for one
   phase of the port schedule, `make test-accum`). The other 15 phases were not measured.
 - Not specified: how long after `STATUS.IDLE` the last loss report is in `LOSS` (about three
