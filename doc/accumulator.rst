@@ -143,7 +143,7 @@ hash, the row compare against all 16 entries, the merged increment and the fresh
 decision into the head register in one cycle, and missed 450 MHz by 581 ps. Now the lanes
 only reach the stage registers, and the queue side starts at the stage. Every path into the
 queue has at least 830 ps of slack, and the accumulator's worst path is the hold stage's
-add with 200 ps (``make synth``, before placement).
+add with 307 ps (``make synth``, before placement).
 
 The stage empties every cycle, so it never holds two requests for one word. The next
 request of a hot word waits in the stage while the one before it merges into the word's

@@ -1,7 +1,7 @@
 Layout
 ======
 
-The whole block synthesizes to about 362,000 cells and 27 SRAM macros, which is more than one
+The whole block synthesizes to about 381,000 cells and 27 SRAM macros, which is more than one
 run of the OpenROAD flow can place and route on our machines. We therefore lay out the block
 one unit at a time. Each unit (``bmb_regs``, ``bmb_peak`` and so on) is the top of its own
 flow run, from synthesis through detailed routing, with the same flow configuration and the
@@ -64,7 +64,7 @@ default build, so each can be the flow's top as it stands and no wrapper is need
 of more than 40,000 cells in ``make synth`` is laid out at the small build instead
 (``bmb_ingress``, ``bmb_fine``, ``bmb_result`` and ``bmb_regs``, listed in
 ``BMB_SMALL_UNITS`` of ``syn/config.mk``), which the flow passes to the top as
-``Cfg = bmb_pkg::CfgSmall`` through ``VERILOG_TOP_PARAMS``. The accumulator (about 87,000
+``Cfg = bmb_pkg::CfgSmall`` through ``VERILOG_TOP_PARAMS``. The accumulator (about 112,000
 cells and 24 macros) is laid out as one of its eight banks, ``bmb_accum_bank`` with its three
 ``fakeram7_2048x39`` macros, at the default build. The macros are 170 µm tall, so the bank's
 core is 1.25 times as tall as it is wide (``CORE_ASPECT_RATIO``); with a square core of 40%

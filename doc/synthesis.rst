@@ -12,10 +12,9 @@ Running it
 ``make synth`` needs the OpenROAD flow, with ``FLOW_HOME`` set to its ``flow`` folder, and
 ``yosys``, ``openroad``, ``sta`` and ``python3`` on the path. Every run synthesizes from
 scratch into ``$(BUILD)/synth``. ``RTL`` can point at another RTL folder, as for the other
-targets. The flat synthesis alone takes about a quarter of an hour, most of it in ABC, and
-needs a little over 1 GB of memory. With the hierarchical run beside it (see below), the
-whole target took 39 minutes on a shared eight-core machine. The timing run takes under a
-minute.
+targets. The flat synthesis alone takes about 24 minutes, 70% of it in ABC, and needs
+1.8 GB of memory. With the hierarchical run beside it (see below), the whole target took 25
+minutes on an eight-core machine. The timing run takes under a minute.
 
 ``make synth SYNTH_BUILD=small`` runs the same flow on the small build (``Cfg`` set to
 ``bmb_pkg::CfgSmall`` through the flow's ``VERILOG_TOP_PARAMS``) into
@@ -147,8 +146,9 @@ There are two timing exceptions, both about the reset:
 Results
 -------
 
-Measured with ``make synth`` on the default build of this release, slow corner. The flow
-took 40 minutes on an eight-core machine shared with a ``.ci/run`` and a layout.
+Measured with ``make synth`` on the default build, slow corner, on the RTL of commit
+49cef2a. The flow took 25 minutes on an eight-core machine, with the small build's
+synthesis running beside it.
 
 .. list-table::
    :header-rows: 1
@@ -158,19 +158,19 @@ took 40 minutes on an eight-core machine shared with a ``.ci/run`` and a layout.
      - Value
      - Unit
    * - Worst setup slack
-     - 221.7
+     - 307.1
      - ps
    * - Total negative slack
      - 0.0
      - ps
    * - Failing endpoints
-     - 0 of 47,237
+     - 0 of 50,216
      -
    * - Standard cells
-     - 359,042
+     - 381,096
      -
    * - Standard cell area
-     - 46,513.1
+     - 49,479.1
      - µm²
    * - SRAM macros
      - 24 ``fakeram7_2048x39`` and 3 ``fakeram7_128x64``
@@ -179,16 +179,12 @@ took 40 minutes on an eight-core machine shared with a ``.ci/run`` and a layout.
      - 81,524.5
      - µm²
    * - Total area
-     - 128,037.6
+     - 131,003.6
      - µm²
 
-450 MHz is met before placement, at the ports and in every unit, with at least 221 ps to
-spare. Every output of the block comes from a flop. The run before the two timing fixes of
-this release in the result store (the copies of the sweep time and the record check code as
-masked parities, see Timing fixes in the RTL) had 74.9 ps left on a path from the
-sequencer's timestamp through the commit point's age check to the record queue's count,
-84.5 ps on the table's record check and 124.6 ps from the sweep time to a stale mark. Those
-paths now have 363.1 ps or more. The worst path into each unit:
+450 MHz is met before placement, at the ports and in every unit, with at least 307 ps to
+spare. Every output bit that is not a constant (203 of them) comes from a flop. The worst path into
+each unit:
 
 .. list-table::
    :header-rows: 1
@@ -198,36 +194,36 @@ paths now have 363.1 ps or more. The worst path into each unit:
      - Slack (ps)
      - Worst path
    * - ``bmb_accum``
-     - 221.7
-     - a bank's address error flag (``u_ecc.fix_address_o``) to the error counters
-       (``stat_o``)
-   * - ``bmb_peak``
-     - 334.5
-     - matched filter taps
+     - 307.1
+     - a bank's correct-stage valid (``fix_valid_q``) through the merge of pending
+       increments and the saturating add into the hold word (``hold_word_q``)
    * - ``bmb_result``
-     - 363.1
+     - 327.1
      - the sequencer's timestamp through the commit point's age check to the record
        queue's count
+   * - ``bmb_peak``
+     - 332.5
+     - matched filter taps to the sum of squared taps
    * - ``bmb_regs``
-     - 397.5
+     - 381.3
      - ``paddr_i`` to ``pslverr_o``'s flop
    * - ``bmb_fine``
-     - 432.3
-     - peak bookkeeping of the estimator
-   * - ``bmb_seq``
-     - 710.5
-     - frame end to the degraded frame count
+     - 466.9
+     - peak bookkeeping of the estimator (``st_count_q`` to ``buf_peak_bin_q``)
    * - ``bmb_ingress``
-     - 726.8
+     - 670.9
      - loss counter update
+   * - ``bmb_seq``
+     - 676.6
+     - the ingress shot count to the frame counters
    * - Top-level ports
-     - 1,385.2
+     - 1,383.3
      - ``m_axi_awvalid_o`` from its flop
 
 Cells and area of each unit come from the run that keeps the hierarchy (see Running it).
 The area includes the macros, so the accumulator and its banks carry the 24 histogram
-macros and the result store the three table macros. That run has 396,665 standard cells in
-total against 359,042 in the flat run, because no logic is optimized across the kept
+macros and the result store the three table macros. That run has 423,497 standard cells in
+total against 381,096 in the flat run, because no logic is optimized across the kept
 module boundaries.
 
 .. list-table::
@@ -239,41 +235,41 @@ module boundaries.
      - Macros
      - Area (µm²)
    * - ``u_ingress``
-     - 88,207
+     - 88,504
      - 0
-     - 10,532.2
+     - 10,545.3
    * - ``u_accum``
-     - 86,056
+     - 112,335
      - 24
-     - 92,070.4
+     - 95,415.9
    * - ``u_accum.g_bank[0..7].u_bank``, each
-     - 8,459 to 9,139
+     - 8,267 to 9,689
      - 3
-     - 11,223.2 to 11,272.7
+     - 11,210.5 to 11,364.7
    * - ``u_peak``
-     - 32,092
+     - 32,081
      - 0
-     - 3,757.3
+     - 3,751.2
    * - ``u_fine``
-     - 78,093
+     - 78,096
      - 0
-     - 10,207.4
+     - 10,225.5
    * - ``u_seq``
-     - 5,734
+     - 5,792
      - 0
-     - 766.9
+     - 770.8
    * - ``u_result``
-     - 62,574
+     - 62,863
      - 3
-     - 9,319.2
+     - 9,336.4
    * - ``u_regs``
-     - 43,894
+     - 43,814
      - 0
-     - 5,439.2
+     - 5,428.8
    * - ``bmb_tcspc`` (ports, reset synchronizer)
-     - 15
+     - 12
      - 0
-     - 1.6
+     - 1.4
 
 Timing fixes in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -327,17 +323,16 @@ slots now counts its own wait, stopping at the largest ``WATCHDOG`` value, and c
 on its own, so the pointer only picks a finished compare. Both counts of owed responses are
 formed before the timeout picks one.
 
-The wrap sweep's time register fed every age compare of the result store, 42 loads on one
-net in the last ``make synth``, and that net made up 1.1 ns of the path to the table's stale
-marks, which had 56.8 ps of slack. The sweep now loads eight copies of the register in the
+A single sweep time register would feed every age compare of the result store, 42 loads on
+one net, and that net alone made up 1.1 ns of the path to the table's stale marks. The
+sweep therefore loads eight copies of the register in the
 same cycle, one each for the input stage, the update queue, the table and the commit point
 and four for the record queue, eight slots each. No copy feeds more than nine compares.
 Yosys would merge identical flops again (``opt_merge``), so every copy's process carries a
 ``keep`` attribute. ``make check-result-copies`` synthesizes ``bmb_result`` alone in Yosys
 (``synth -flatten -noabc``, ``opt -full``, ``opt -purge``) and fails unless all 128 flops of
 the copies are kept and no copy bit has more than 18 gate inputs. It finds 1 to 18 inputs
-per copy bit, where the single register had 41 to 82. ``make synth`` with
-the copies is in Results above.
+per copy bit, where the single register had 41 to 82.
 
 The record check code (``bmb_pkg::record_check``) was written as the bit-serial CRC-8 and
 mapped to a long XOR chain in some runs. It is now one parity per check bit over a constant
