@@ -47,7 +47,8 @@ share bmb_seq {drain_o} 75
 # result unit's ready takes the late flag of res_i, and the fine unit's progress pulse
 # takes that ready. The timestamp, sweep and deadline are flops of bmb_seq, and the
 # progress pulses only clear its watchdog counters. scan_valid_i comes from the scan
-# engine's output flop through an AND with the half bit at the top.
+# engine's output flop, gated in bmb_accum by the stop flop of bmb_seq's scan command, and
+# then through an AND with the half bit at the top.
 share bmb_seq {timestamp_o ts_sweep_o peak_deadline_o} 85
 share bmb_seq {peak_progress_i fine_progress_i} 80
 share bmb_fine {timestamp_i ts_sweep_i} 15
