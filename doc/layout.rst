@@ -509,7 +509,8 @@ What is not covered
   checked only against the port budgets on its two sides. Logic that sits in no laid-out
   unit is in no budget (the glue of ``bmb_tcspc``, such as the AND of ``scan_valid`` with
   the half bit, and ``bmb_accum`` outside its banks, such as the injection enable from
-  ``inject_i``). It is timed only by ``make synth`` on the whole block.
+  ``inject_i`` and the gate of the scan valid by the sequencer's stop flag). It is timed
+  only by ``make synth`` on the whole block.
 * The layout of ``bmb_regs`` above was made under an earlier budget of 30% of the period
   outside every unit port and has not been repeated under the present one. The budgets of
   the paths through ``bmb_fine``, ``bmb_result``, ``bmb_ingress`` and ``bmb_regs`` are set
