@@ -12,7 +12,7 @@ Running it
 ``make synth`` needs the OpenROAD flow, with ``FLOW_HOME`` set to its ``flow`` folder, and
 ``yosys``, ``openroad``, ``sta`` and ``python3`` on the path. Every run synthesizes from
 scratch into ``$(BUILD)/synth``. ``RTL`` can point at another RTL folder, as for the other
-targets. The flat synthesis alone takes about 24 minutes, 70% of it in ABC, and needs
+targets. The flat synthesis alone takes about 24 minutes, 70% of its CPU time in ABC, and needs
 1.8 GB of memory. With the hierarchical run beside it (see below), the whole target took 25
 minutes on an eight-core machine. The timing run takes under a minute.
 
@@ -148,7 +148,7 @@ Results
 
 Measured with ``make synth`` on the default build, slow corner, on the RTL of commit
 49cef2a. The flow took 25 minutes on an eight-core machine, with the small build's
-synthesis running beside it.
+synthesis and ``make gate-sim-rtl`` running beside it.
 
 .. list-table::
    :header-rows: 1
@@ -183,8 +183,8 @@ synthesis running beside it.
      - µm²
 
 450 MHz is met before placement, at the ports and in every unit, with at least 307 ps to
-spare. Every output bit that is not a constant (203 of them) comes from a flop. The worst path into
-each unit:
+spare. Every output bit that is not a constant (203 of them) comes from a flop. The worst
+path into each unit:
 
 .. list-table::
    :header-rows: 1
