@@ -220,6 +220,11 @@ path into each unit:
      - 1,383.3
      - ``m_axi_awvalid_o`` from its flop
 
+The accumulator's logic outside its banks belongs to no unit that is laid out alone (see
+:doc:`layout`), so this is its only timing. Its worst path, with 338.0 ps, runs from a
+bank's address error flag (``u_ecc.fix_address_o``) into the error counters (``stat_o``).
+The readout scan has at least 567.0 ps and the scan of the empty engine 908.5 ps.
+
 Cells and area of each unit come from the run that keeps the hierarchy (see Running it).
 The area includes the macros, so the accumulator and its banks carry the 24 histogram
 macros and the result store the three table macros. That run has 423,497 standard cells in
@@ -487,10 +492,9 @@ through a read.
 Results
 ~~~~~~~
 
-The runs below were made on a shared machine whose four usable cores were loaded about
-eight times over, so every run got well under one core. Wall-clock times are given as
-measured, with CPU time where it tells more. Memory is the peak resident size of the
-largest process.
+The runs below were made on an eight-core machine with up to three runs side by side, on
+the netlists that ``make synth`` and ``make synth SYNTH_BUILD=small`` made from the RTL of
+commit 49cef2a. Memory is the peak resident size of the largest process.
 
 .. list-table::
    :header-rows: 1
@@ -502,69 +506,68 @@ largest process.
      - Memory
      - Result
    * - ``make synth SYNTH_BUILD=small``
-     - small build, 227,583 cells
-     - 79 min (29 min CPU)
-     - 1.3 GB
-     - Netlist written, +326.4 ps worst slack
+     - small build, 245,039 cells
+     - 15 min (29 min CPU)
+     - 1.4 GB
+     - Netlist written, +176.8 ps worst slack
    * - ``make gate-reset-top SYNTH_BUILD=small``
      - small build
-     - 55 s compile, 20 s run
-     - 2.8 GB
+     - 53 s compile, 34 s run
+     - 3.0 GB
      - Pass
    * - ``make gate-sim-rtl SYNTH_BUILD=small``
      - RTL, small build
-     - 506 s compile, 83 s run
+     - 80 s compile, 17 s run
      - 0.5 GB
      - Pass
    * - ``make gate-sim SYNTH_BUILD=small``
      - small build
-     - stopped in Verilator's front end (see below)
-     - 2.3 GB
-     - No result
+     - 2,541 s compile, 546 s run
+     - 4.7 GB
+     - Pass
    * - ``make gate-reset-top``
-     - default build, 359,042 cells
-     - 334 s compile, 136 s run
-     - not measured
+     - default build, 381,096 cells
+     - 83 s compile, 44 s run
+     - 4.7 GB
      - Pass
    * - ``make gate-sim-rtl``
      - RTL, default build
-     - 215 s compile, 47 s run
-     - not measured
+     - 75 s compile, 22 s run
+     - 0.5 GB
      - Pass
    * - ``make gate-sim``
      - default build
-     - stopped after 57 min of CPU in Verilator's front end
-     - 4.3 GB
-     - No result
+     - 4,349 s compile, 258 s run
+     - 7.3 GB
+     - Pass
 
-The small build's netlist has 227,564 standard cells and 19 macros (16
-``fakeram7_2048x39`` and 3 ``fakeram7_128x64``), with 29,723 flops of which 10,832 have an
-asynchronous reset. The flat synthesis alone took 73 minutes, 58% of its CPU time in ABC.
+The small build's netlist has 245,039 standard cells and 19 macros (16
+``fakeram7_2048x39`` and 3 ``fakeram7_128x64``), with 32,367 flops of which 11,268 have an
+asynchronous reset. The default build's netlist has 24 ``fakeram7_2048x39`` and 3
+``fakeram7_128x64`` macros and 48,548 flops, of which 22,131 have an asynchronous reset.
 
-``make gate-reset-top`` passes on both netlists. On the small build all six control outputs
-are X before reset, 11 of the 19 outputs in all, and every one of the 19 outputs is known
-four cycles after reset. The default build's netlist (24 ``fakeram7_2048x39`` and 3
-``fakeram7_128x64``, 45,569 flops of which 21,612 have an asynchronous reset) gives the
-same counts.
+``make gate-reset-top`` passes on both netlists with the same counts. All six control
+outputs are X before reset, 11 of the 19 outputs in all, and every one of the 19 outputs is
+known four cycles after reset.
 
 ``make gate-sim-rtl`` passes ``test-top-smoke`` on the RTL of both builds. At the small
 build the test runs 360,511 cycles and leaves 96 records in the ring, every one equal to the
-model, with 3,846 accepted events and no drop or clip. At the default build it runs 376,379
-cycles with 384 records and 15,715 accepted events. So the histograms taken from the events
+model, with 3,846 accepted events and no drop or clip. At the default build it runs 376,003
+cycles with 384 records and 15,712 accepted events. So the histograms taken from the events
 give the same records as the scanned ones, and the port checks hold without the monitors.
 
-``make gate-sim SYNTH_BUILD=small`` (two jobs, ``GATE_OPT=-O1``) was still in Verilator's
-front end when it was stopped after 37 minutes, 17 minutes of them on the CPU, at 2.3 GB.
-So no test has yet passed on a netlist of either build. Two profiles of the run, taken ten minutes apart,
-each put more than 99% of the samples on one instruction of a loop that counts the length
-of a linked list. A chain of ``AO21x1_ASAP7_75t_R`` cells alone shows the same loop, with
-19% of the samples at 10,000 cells, and a compile time that grows faster than the cell
-count: 21 s for 5,000 cells, 46 s for 10,000 and 141 s for 20,000. Lower
-optimization does not avoid it. With ``GATE_FLAGS=-O0`` the 10,000-cell chain took 8.2 GB,
-so that compile of the small build was stopped. The hierarchical netlist of the same run,
-whose largest module has 24,322 cells, reached the same loop within two minutes of CPU.
-Neither build's netlist can therefore be compiled within an hour by this Verilator
-release. The testbench has not been tried in Icarus.
+``make gate-sim`` (two jobs, ``GATE_OPT=-O1``) passes ``test-top-smoke`` on the netlists of
+both builds. On the small build the test runs 360,388 cycles and leaves 96 records in the
+ring, every one equal to the model, with 3,848 accepted events and no drop or clip. On the
+default build it runs 376,042 cycles with 384 records, every one equal to the model, and
+15,849 accepted events. The counts differ slightly from the RTL runs. The netlist starts
+from other random states, so we expect the test's waits for the block to end in other
+cycles and its random stream to be drawn at other times, but the difference was not traced. Verilator takes 1,609 s to convert the small build's netlist
+and 885 s to compile the C++, at 4.6 GB, and 3,643 s and 611 s at 7.2 GB for the default
+build. Profiles of an earlier run put more than 99% of the conversion's samples on one
+loop that counts the length of a linked list, and its cost grows faster than the cell count
+(a chain of ``AO21x1_ASAP7_75t_R`` cells alone took 21 s for 5,000 cells, 46 s for 10,000
+and 141 s for 20,000).
 
 What is not covered
 -------------------
@@ -580,7 +583,8 @@ What is not covered
   and the wide build is not synthesized.
 * The macros are timed with the placeholder ``fakeram7`` models, which have a fixed 218 ps
   clock-to-output delay and a 50 ps setup time.
-* The netlist is not checked for logical equivalence against the RTL.
+* The netlist is not checked for logical equivalence against the RTL, and only
+  ``test-top-smoke`` runs on it.
 * The platform's adder map puts half adders of the weakest drive (``HAxp5``) into the
   netlist although the platform lists ``xp`` cells as not to be used. They sit on some of
   the worst paths.

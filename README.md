@@ -8,9 +8,8 @@ SECDED-protected SRAM banks, finds two returns per pixel and writes checked, tim
 interrupt queue sit behind a 32-bit APB4 slave.
 
 Version: 1.0 release candidate. Every feature is built and no hang is known. Release 1.0
-waits for a fix of the loss count (`LOSS` is cleared only by reset), the layouts of the
-remaining units (the accumulator bank misses hold by 21 ps) and a top-level test on the
-gate-level netlist (see Known issues).
+waits for a fix of the loss count (`LOSS` is cleared only by reset) and the layouts of the
+remaining units (the accumulator bank misses hold by 21 ps), see Known issues.
 
 ```
    ev lanes x2 ──► ┌─────────┐ inc x2 ┌──────────────┐ scan words ┌───────────┐
@@ -179,8 +178,9 @@ target that measured it.
 | Self-test | every pass bit set in 176 cycles on an idle block. An answer held back ends it after 8,192 cycles of its step with TIMEOUT and STEP (0x0000_0006 in a maintenance step, 0x0006_0706 in a table step); the late answer is dropped, a late write of a maintenance step keeps its fault, and the next self-test passes, with every design assertion on. Started at each of the 21 cycles from 70 to 50 before a wrap sweep at `TS_PRESCALE` 0, it reads 0x0000_3F02 every time | `make test-top-selftest`, `make test-top-selftest_timeout`, `make test-top-selftest_sweep` |
 | Lost markers move no phase boundary | lost markers at every frame boundary, two and three in a row, across the sequence wrap and with re-grids: every record exact with the degraded flag of its frame, both invariants exact, `SHOTS_LOST` and `DEGRADED_FRAMES` as the model has them | `make test-top-lost_markers`, `make test-top-marker_wrap`, `make test-top-regrid` |
 | Corner cases in the small and wide builds | a return in the first and the last coarse bin, two targets in one coarse bin, a saturated retroreflector bin with 10-bit and 14-bit counters and its clip count, an ECC error during the peak search: every record exact against the model, both invariants exact | `make test-top-small-corners` and the `small-` and `wide-` forms of `corners`, `two_bin`, `clip_fine`, `ecc_mid_search` |
-| 450 MHz in ASAP7 (slow corner, before placement) | met on the RTL of commit 49cef2a: worst setup slack +307.1 ps (a bank's hold stage, from the correct stage's valid through the saturating add into the hold word), 0 failing endpoints of 50,216; worst slack into each unit: accumulator +307.1 ps, result store +327.1, peak search +332.5, registers +381.3, fine estimator +466.9, ingress +670.9, sequencer +676.6, top-level ports +1,383.3; every output bit that is not a constant from a flop; 381,096 cells, 131,004 um^2 with 27 macros; cells of every unit in the report | `make synth` |
+| 450 MHz in ASAP7 (slow corner, before placement) | met on the RTL of commit 49cef2a: worst setup slack +307.1 ps (a bank's hold stage, from the correct stage's valid through the saturating add into the hold word), 0 failing endpoints of 50,216; worst slack into each unit: accumulator +307.1 ps, result store +327.1, peak search +332.5, registers +381.3, fine estimator +466.9, ingress +670.9, sequencer +676.6, top-level ports +1,383.3; every output bit that is not a constant from a flop; 381,096 cells, 131,004 um^2 with 27 macros; the accumulator outside its banks, which no layout covers, +338.0 ps; the worst path and cells of every unit in the report and the Synthesis document (Results) | `make synth` |
 | Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | under unit port budgets that add up to the period on every crossing: `bmb_seq` of this release clean, 0 unrouted nets, 0 violations, worst setup +17.4 ps (WC) and +177.3 ps (BC), worst hold +23.7 ps (WC) and +14.8 ps (BC), 6,664 cells, 859 um^2. `bmb_accum_bank` with three macros routed with 0 unrouted nets and 0 violations, setup +236.8 ps (WC) and +656.4 ps (BC), but hold −21.0 ps (WC) and −1.4 ps (BC), so not clean (known issues). `bmb_peak` of this release clean, 0 unrouted nets, 0 violations, setup +134.3 ps (WC) and +243.8 ps (BC), hold +17.0 ps (WC) and +24.4 ps (BC), 31,787 cells, 4,270.5 um^2. `bmb_fine` (small build) routed with 0 unrouted nets and 0 violations, hold +15.0 ps (WC) and +32.4 ps (BC), setup +221.7 ps (BC) but −22.1 ps (WC) on one endpoint, so not clean (known issues). A clean layout of an earlier release under the former 30% budget: `bmb_regs` (+564.4 ps, +37.0 ps). Not met for the other units (known issues). No clock uncertainty or derate in these slacks | `make pnr UNIT=bmb_seq`, `make pnr UNIT=bmb_peak`, `make pnr UNIT=bmb_fine`, `make pnr UNIT=bmb_accum_bank NUM_CORES=4` |
+| The synthesized netlist passes a top-level test | `test-top-smoke` on the netlist of `make synth` (RTL of commit 49cef2a): 384 records in the ring, every one equal to the model, 15,849 accepted events, no drop or clip, 376,042 cycles; on the small build's netlist 96 records, every one equal to the model, 3,848 accepted events; the records are judged at the ring, the channels inside the block are not watched | `make gate-sim`, `make gate-sim SYNTH_BUILD=small` |
 | Every output known after reset from an all-X start, gate level | whole block, netlist of `make synth` (RTL of commit 49cef2a): all 6 control outputs (AXI valids and ready, `pready_o`, `pslverr_o`, `irq_o`) and all 19 outputs known 4 cycles after reset, 11 of 19 X before it, and the same on the small build's netlist; `bmb_seq` layout of this release: all 21 outputs (268 bits) known; `bmb_peak` layout of this release: all 5 outputs (71 bits) known; `bmb_accum_bank` layout of this release (not clean): all 20 outputs (242 bits) known | `make gate-reset-top`, `make gate-reset UNIT=bmb_seq`, `make gate-reset UNIT=bmb_peak`, `make gate-reset UNIT=bmb_accum_bank` |
 | Every deliberate test bug killed or proved equivalent, at most two waived by argument | the whole table of 39 rows in `.ci/run`: 35 killed, 2 proved equivalent in every build (M0008 by eqy, M0029 by a Yosys `sat` miter, both proved again by `make mutant-proofs`), 2 waived by argument (M0010, and M0030 in the small build only; M0030 is proved by eqy in the default and wide builds), 0 survived, 0 build errors, 0 time-outs; 3,366 s of CPU | `make mutants`, `make mutant-proofs` |
 | 90% of lines and branches of the RTL, block and each unit, and every cover point of the test plan | block 97.0% of lines and 97.5% of branches; ingress 100.0/100.0, accumulator 97.7/99.6, peak search 100.0/100.0, fine estimator 96.3/94.2, sequencer 99.5/99.3, result store 97.0/100.0, registers 98.3/97.4 (lines/branches %, no exclusion), over all 108 tests; every cover point of the test plan hit, `cover_sweep_queued_record` once (`make test-top-sweep_queued`) | `make coverage` after `make test`, in `.ci/run` |
@@ -252,17 +252,13 @@ decision (see the fine estimator's Testbench files section). The range must stil
   `bmb_regs` and `bmb_ingress` at the small build were not run in this release. The block
   has not been assembled from units, and the glue of `bmb_tcspc` and the logic of
   `bmb_accum` outside its banks belong to no laid-out unit, so no budget covers them.
-- No test has passed on a gate-level netlist of the whole block yet. Verilator 5.052 does
-  not get through its front end on either netlist within the hour. On the 359,042-cell
-  netlist of `make synth` it was still there after 57 minutes of CPU (4.3 GB), and on the
-  227,583-cell netlist of the small build (`make synth SYNTH_BUILD=small`) after 37 minutes
-  of wall time (17 of CPU). A profile puts over 99% of its time in one list walk whose cost
-  grows faster than the cell count (Synthesis document, Gate-level runs of the whole
-  block). The testbench has not been tried in Icarus. `make gate-sim-rtl` passes the gate
-  build of the testbench on the RTL of both builds, and `make gate-reset-top` passes on both
-  netlists. The gate build checks the records against
-  the model but not the channels inside the block (Synthesis document, Gate-level runs of
-  the whole block).
+- Only `test-top-smoke` has run on the gate-level netlists. Verilator 5.052 takes 72
+  minutes and 7.2 GB to compile the default build's netlist (`make gate-sim`) and 42
+  minutes for the small build's. A profile of an earlier run put most of that in one list
+  walk whose cost grows faster than the cell count (Synthesis document, Gate-level runs of
+  the whole block). The gate build
+  judges every record against the model at the ring but does not watch the channels inside
+  the block.
 - The histogram bank's proofs hold for the smallest bank the RTL builds (four rows, a queue
   of 4 entries, 6-bit counters) and without ECC injection or raw maintenance writes, which
   only the unit tests cover. The lemmas on the word's total are proved for at most 2 per
