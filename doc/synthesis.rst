@@ -12,9 +12,9 @@ Running it
 ``make synth`` needs the OpenROAD flow, with ``FLOW_HOME`` set to its ``flow`` folder, and
 ``yosys``, ``openroad``, ``sta`` and ``python3`` on the path. Every run synthesizes from
 scratch into ``$(BUILD)/synth``. ``RTL`` can point at another RTL folder, as for the other
-targets. The flat synthesis alone takes about 24 minutes, 70% of its CPU time in ABC, and needs
-1.8 GB of memory. With the hierarchical run beside it (see below), the whole target took 25
-minutes on an eight-core machine. The timing run takes under a minute.
+targets. The flat synthesis alone takes about 24 minutes, 70% of its CPU time in ABC, and
+needs 1.8 GB of memory. With the hierarchical run beside it (see below), the whole target
+took 25 minutes on an eight-core machine. The timing run takes under a minute.
 
 ``make synth SYNTH_BUILD=small`` runs the same flow on the small build (``Cfg`` set to
 ``bmb_pkg::CfgSmall`` through the flow's ``VERILOG_TOP_PARAMS``) into
