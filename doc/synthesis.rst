@@ -330,9 +330,9 @@ formed before the timeout picks one.
 
 A single sweep time register would feed every age compare of the result store, 42 loads on
 one net, and that net alone made up 1.1 ns of the path to the table's stale marks. The
-sweep therefore loads eight copies of the register in the
-same cycle, one each for the input stage, the update queue, the table and the commit point
-and four for the record queue, eight slots each. No copy feeds more than nine compares.
+sweep therefore loads eight copies of the register in the same cycle, one each for the
+input stage, the update queue, the table and the commit point and four for the record
+queue, eight slots each. No copy feeds more than nine compares.
 Yosys would merge identical flops again (``opt_merge``), so every copy's process carries a
 ``keep`` attribute. ``make check-result-copies`` synthesizes ``bmb_result`` alone in Yosys
 (``synth -flatten -noabc``, ``opt -full``, ``opt -purge``) and fails unless all 128 flops of
@@ -562,12 +562,13 @@ ring, every one equal to the model, with 3,848 accepted events and no drop or cl
 default build it runs 376,042 cycles with 384 records, every one equal to the model, and
 15,849 accepted events. The counts differ slightly from the RTL runs. The netlist starts
 from other random states, so we expect the test's waits for the block to end in other
-cycles and its random stream to be drawn at other times, but the difference was not traced. Verilator takes 1,609 s to convert the small build's netlist
-and 885 s to compile the C++, at 4.6 GB, and 3,643 s and 611 s at 7.2 GB for the default
-build. Profiles of an earlier run put more than 99% of the conversion's samples on one
-loop that counts the length of a linked list, and its cost grows faster than the cell count
-(a chain of ``AO21x1_ASAP7_75t_R`` cells alone took 21 s for 5,000 cells, 46 s for 10,000
-and 141 s for 20,000).
+cycles and its random stream to be drawn at other times, but the difference was not
+traced. Of the compile, Verilator takes 1,609 s to convert the small build's netlist and
+885 s to build the C++, and 3,643 s and 611 s for the default build. Profiles of an
+earlier run put more than 99% of the conversion's samples on one loop that counts the
+length of a linked list, and its cost grows faster than the cell count (a chain of
+``AO21x1_ASAP7_75t_R`` cells alone took 21 s for 5,000 cells, 46 s for 10,000 and 141 s
+for 20,000).
 
 What is not covered
 -------------------

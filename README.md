@@ -253,12 +253,11 @@ decision (see the fine estimator's Testbench files section). The range must stil
   has not been assembled from units, and the glue of `bmb_tcspc` and the logic of
   `bmb_accum` outside its banks belong to no laid-out unit, so no budget covers them.
 - Only `test-top-smoke` has run on the gate-level netlists. Verilator 5.052 takes 72
-  minutes and 7.2 GB to compile the default build's netlist (`make gate-sim`) and 42
+  minutes and 7.3 GB to compile the default build's netlist (`make gate-sim`) and 42
   minutes for the small build's. A profile of an earlier run put most of that in one list
   walk whose cost grows faster than the cell count (Synthesis document, Gate-level runs of
-  the whole block). The gate build
-  judges every record against the model at the ring but does not watch the channels inside
-  the block.
+  the whole block). The gate build judges every record against the model at the ring but
+  does not watch the channels inside the block.
 - The histogram bank's proofs hold for the smallest bank the RTL builds (four rows, a queue
   of 4 entries, 6-bit counters) and without ECC injection or raw maintenance writes, which
   only the unit tests cover. The lemmas on the word's total are proved for at most 2 per
