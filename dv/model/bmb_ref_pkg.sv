@@ -407,9 +407,45 @@ package bmb_ref_pkg;
     return entry;
   endfunction
 
+  // Interrupt sources and classes (Interface, Interrupts). Expected vectors come from these
+  // rather than from the design's codes in bmb_pkg, and the prefix keeps the two sets apart
+  // under wildcard imports of both packages.
+  localparam int unsigned RefSrcRingThreshold = 0;
+  localparam int unsigned RefSrcRingOverflow = 1;
+  localparam int unsigned RefSrcResultOverflow = 2;
+  localparam int unsigned RefSrcLaneDrop = 3;
+  localparam int unsigned RefSrcRingError = 4;
+  localparam int unsigned RefSrcLaneParity = 5;
+  localparam int unsigned RefSrcMarkerParity = 6;
+  localparam int unsigned RefSrcSeqGap = 7;
+  localparam int unsigned RefSrcFrameAbort = 8;
+  localparam int unsigned RefSrcEccUncorrectable = 9;
+  localparam int unsigned RefSrcDeadline = 10;
+  localparam int unsigned RefSrcWatchdog = 11;
+  localparam int unsigned RefSrcMarkerTimeout = 12;
+  localparam int unsigned RefSrcEccCorrected = 13;
+  localparam int unsigned RefSrcTableError = 14;
+  localparam int unsigned RefSrcSelfTest = 15;
+
+  typedef enum logic [1:0] {
+    RefClassThreshold = 2'd0,
+    RefClassOverflow  = 2'd1,
+    RefClassError     = 2'd2,
+    RefClassSelfTest  = 2'd3
+  } ref_class_e;
+
+  function automatic ref_class_e ref_source_class(int unsigned source);
+    case (source)
+      RefSrcRingThreshold: return RefClassThreshold;
+      RefSrcRingOverflow, RefSrcResultOverflow, RefSrcLaneDrop: return RefClassOverflow;
+      RefSrcSelfTest: return RefClassSelfTest;
+      default: return RefClassError;
+    endcase
+  endfunction
+
   // Interrupt vector as IRQ_VECTOR returns it
   function automatic logic [31:0] ref_irq_vector(int unsigned source);
-    return 32'h8000_0000 | (32'(irq_class(source)) << 4) | 32'(source & 15);
+    return 32'h8000_0000 | (32'(ref_source_class(source)) << 4) | 32'(source & 15);
   endfunction
 
   // Tail of a disabled frame: the estimation must end this many cycles after its end marker

@@ -4,7 +4,6 @@
   localparam bit [31:0] RingCtrlEnable = 32'h1;
   localparam bit [31:0] StatusIdle = 32'h1;
   localparam bit [31:0] StatusCleared = 32'h2;
-  localparam bit [31:0] IrqValid = 32'h8000_0000;
   localparam bit [31:0] IrqLost = 32'h100;
   localparam int unsigned IrqQueueDepth = 16;
 

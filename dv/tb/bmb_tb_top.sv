@@ -4,6 +4,16 @@
 module bmb_tb_top;
   import bmb_pkg::*;
   import bmb_tb_pkg::*;
+  // Interrupt source codes of the model, for the tests' expected vectors and status bits. They
+  // are imported by name, because a wildcard import would clash with bmb_tb_pkg (rej_e).
+  import bmb_ref_pkg::RefSrcRingThreshold, bmb_ref_pkg::RefSrcRingOverflow,
+         bmb_ref_pkg::RefSrcResultOverflow, bmb_ref_pkg::RefSrcLaneDrop,
+         bmb_ref_pkg::RefSrcRingError, bmb_ref_pkg::RefSrcLaneParity,
+         bmb_ref_pkg::RefSrcMarkerParity, bmb_ref_pkg::RefSrcSeqGap, bmb_ref_pkg::RefSrcFrameAbort,
+         bmb_ref_pkg::RefSrcEccUncorrectable, bmb_ref_pkg::RefSrcDeadline,
+         bmb_ref_pkg::RefSrcWatchdog, bmb_ref_pkg::RefSrcMarkerTimeout,
+         bmb_ref_pkg::RefSrcEccCorrected, bmb_ref_pkg::RefSrcTableError,
+         bmb_ref_pkg::RefSrcSelfTest;
 
   parameter int unsigned Build = 0;
   localparam bmb_cfg_t Cfg = build_cfg(Build);

@@ -99,7 +99,7 @@
              left_at_record);
     cycles(delay);
 
-    clear_status(32'h1 << SrcMarkerTimeout);
+    clear_status(32'h1 << RefSrcMarkerTimeout);
     aborts = sb.frames.aborts;
     if (by_jump) begin
       markers.jump_delta = 0;
@@ -125,7 +125,7 @@
                      frame, status));
     if (!by_jump) begin
       reg_read("EVENT_STATUS", events);
-      if (!events[SrcMarkerTimeout])
+      if (!events[RefSrcMarkerTimeout])
         fail($sformatf("timeout after the give-ups of frame %0d: EVENT_STATUS 0x%04h", frame,
                        events[15:0]));
     end

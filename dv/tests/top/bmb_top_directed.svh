@@ -145,7 +145,7 @@
     reset_block();
     wait_cleared();
     spad.stream = StreamOff;
-    reg_write("EVENT_ENABLE", 32'h1 << SrcLaneParity);
+    reg_write("EVENT_ENABLE", 32'h1 << RefSrcLaneParity);
     clear_status(32'hFFFF);
     drain_vectors();
 
@@ -154,7 +154,7 @@
       longint unsigned event_cycle = cycle + 30;
       bad_event_cycle = event_cycle;
       read_at(event_cycle + offset, "EVENT_STATUS", data);
-      if (data[SrcLaneParity]) set_latency = offset;
+      if (data[RefSrcLaneParity]) set_latency = offset;
       cycles(10);
       clear_status(32'hFFFF);
       drain_vectors();
@@ -176,18 +176,19 @@
       drain_vectors();
       setup_at = cycle + 30;
       bad_event_cycle = setup_at + 2 - set_latency + shift;
-      write_at(setup_at, "EVENT_STATUS", 32'h1 << SrcLaneParity);
+      write_at(setup_at, "EVENT_STATUS", 32'h1 << RefSrcLaneParity);
       cycles(10);
       reg_read("EVENT_STATUS", status);
       reg_read("IRQ_VECTOR", data);
       $display("FIGURE irq_clear event %0d cycles from its W1C: EVENT_STATUS bit %0d vector 0x%08h",
-               shift, status[SrcLaneParity], data);
-      if (expect_set && (!status[SrcLaneParity] || data != vector_of(SrcLaneParity)))
+               shift, status[RefSrcLaneParity], data);
+      if (expect_set &&
+          (!status[RefSrcLaneParity] || data != bmb_ref_pkg::ref_irq_vector(RefSrcLaneParity)))
         fail($sformatf("event %0d cycles from its own W1C clear: bit %0d vector 0x%08h, expected bit 1 and a vector",
-                       shift, status[SrcLaneParity], data));
-      if (!expect_set && (status[SrcLaneParity] || data[31]))
+                       shift, status[RefSrcLaneParity], data));
+      if (!expect_set && (status[RefSrcLaneParity] || data[31]))
         fail($sformatf("event one cycle before its W1C clear: bit %0d vector 0x%08h, expected bit 0 and no vector",
-                       status[SrcLaneParity], data));
+                       status[RefSrcLaneParity], data));
     end
     clear_status(32'hFFFF);
     drain_vectors();
@@ -230,7 +231,7 @@
       end
     join_none
     read_at(last_marker + Timeout - 100, "EVENT_STATUS", data);
-    if (data[SrcMarkerTimeout]) fail("MARKER_TIMEOUT raised 100 cycles before the timeout");
+    if (data[RefSrcMarkerTimeout]) fail("MARKER_TIMEOUT raised 100 cycles before the timeout");
     while (cycle + 1 < last_marker + Timeout - Guard) @(negedge clk);
     spad.stream = StreamOff;
     while (cycle < last_marker + Timeout) @(negedge clk);
@@ -261,8 +262,8 @@
     if (!tb_if.irq) fail("irq_o low after the marker timeout");
     reg_read("EVENT_STATUS", data);
     $display("FIGURE marker_timeout EVENT_STATUS 0x%04h", data[15:0]);
-    if (!data[SrcMarkerTimeout]) fail("EVENT_STATUS.MARKER_TIMEOUT not set");
-    expect_vectors('{SrcMarkerTimeout});
+    if (!data[RefSrcMarkerTimeout]) fail("EVENT_STATUS.MARKER_TIMEOUT not set");
+    expect_vectors('{RefSrcMarkerTimeout});
     clear_status(32'hFFFF);
 
     // The block must run ordinary frames afterwards

@@ -67,17 +67,17 @@
     read_errlog(entry);
     $display("FIGURE ecc_pair %s: frame %0d ECC_CORRECTED +%0d ECC_UNCORRECTABLE +%0d EVENT_STATUS 0x%04h vectors %0d corrected %0d uncorrectable; error log %s",
              what, frame, corrected - corrected_before, uncorrectable - uncorrectable_before,
-             events[15:0], counts[SrcEccCorrected], counts[SrcEccUncorrectable],
+             events[15:0], counts[RefSrcEccCorrected], counts[RefSrcEccUncorrectable],
              errlog_text(entry));
     if (corrected != corrected_before + 1 || uncorrectable != uncorrectable_before + 1)
       fail($sformatf("%s: ECC_CORRECTED +%0d ECC_UNCORRECTABLE +%0d, expected +1 each", what,
                      corrected - corrected_before, uncorrectable - uncorrectable_before));
-    if (!events[SrcEccCorrected] || !events[SrcEccUncorrectable])
+    if (!events[RefSrcEccCorrected] || !events[RefSrcEccUncorrectable])
       fail($sformatf("%s: EVENT_STATUS 0x%04h, expected ECC_CORRECTED and ECC_UNCORRECTABLE both set",
                      what, events[15:0]));
-    if (counts[SrcEccCorrected] != 1 || counts[SrcEccUncorrectable] != 1)
+    if (counts[RefSrcEccCorrected] != 1 || counts[RefSrcEccUncorrectable] != 1)
       fail($sformatf("%s: %0d ECC_CORRECTED and %0d ECC_UNCORRECTABLE vectors, expected one each",
-                     what, counts[SrcEccCorrected], counts[SrcEccUncorrectable]));
+                     what, counts[RefSrcEccCorrected], counts[RefSrcEccUncorrectable]));
     if (entry.kind != EccDouble || entry.bank != int'(double_bank) || entry.row != int'(row) ||
         entry.slice != 0 || entry.half != 0 || entry.pixel != int'(PairPixel) ||
         entry.frame != int'(frame) || entry.syndrome != double_syndrome)

@@ -310,8 +310,8 @@
     bit [31:0] events;
     int unsigned counts[16];
     bit uncorrectable_kind = item.kind inside {EccDouble, EccAddress};
-    int unsigned source = uncorrectable_kind ? SrcEccUncorrectable : SrcEccCorrected;
-    int unsigned other = uncorrectable_kind ? SrcEccCorrected : SrcEccUncorrectable;
+    int unsigned source = uncorrectable_kind ? RefSrcEccUncorrectable : RefSrcEccCorrected;
+    int unsigned other = uncorrectable_kind ? RefSrcEccCorrected : RefSrcEccUncorrectable;
     bit frame_fits;
     read_errlog(entry);
     reg_read("ECC_CORRECTED", corrected);
@@ -809,8 +809,8 @@
     if (status != 32'h3F02)
       fail($sformatf("%s: SELFTEST_STATUS 0x%08h, expected 0x00003F02", what, status));
     pop_vectors(counts);
-    if (counts[SrcSelfTest] != 1)
-      fail($sformatf("%s: %0d SELF_TEST vectors", what, counts[SrcSelfTest]));
+    if (counts[RefSrcSelfTest] != 1)
+      fail($sformatf("%s: %0d SELF_TEST vectors", what, counts[RefSrcSelfTest]));
     clear_status(32'hFFFF);
   endtask
 
@@ -1157,8 +1157,8 @@
     longint unsigned armed;
   } lg_case_t;
 
-  localparam bit [31:0] LgSources = (32'h1 << SrcEccCorrected) | (32'h1 << SrcTableError) |
-                                    (32'h1 << SrcSelfTest);
+  localparam bit [31:0] LgSources = (32'h1 << RefSrcEccCorrected) | (32'h1 << RefSrcTableError) |
+                                    (32'h1 << RefSrcSelfTest);
   string lg_macros[$];
   lg_case_t lg_cases[$];
   longint lg_corrected_reads;
@@ -1294,10 +1294,10 @@
                      item.name, corrected_after - corrected_before,
                      uncorrectable_after - uncorrectable_before, 2 * int'(item.corrected),
                      2 * int'(item.corrupt)));
-    if (events[SrcEccCorrected] != item.corrected || counts[SrcEccCorrected] != int'(item.corrected) ||
-        events[SrcTableError] != item.corrupt || counts[SrcTableError] != int'(item.corrupt))
+    if (events[RefSrcEccCorrected] != item.corrected || counts[RefSrcEccCorrected] != int'(item.corrected) ||
+        events[RefSrcTableError] != item.corrupt || counts[RefSrcTableError] != int'(item.corrupt))
       fail($sformatf("%s: EVENT_STATUS 0x%04h with %0d ECC_CORRECTED and %0d TABLE_ERROR vectors, expected %0d and %0d",
-                     item.name, events[15:0], counts[SrcEccCorrected], counts[SrcTableError],
+                     item.name, events[15:0], counts[RefSrcEccCorrected], counts[RefSrcTableError],
                      item.corrected, item.corrupt));
     lg_corrected_reads += 2 * longint'(item.corrected);
     lg_uncorrectable_reads += 2 * longint'(item.corrupt);
@@ -1368,8 +1368,8 @@
       fail($sformatf("%s: SELFTEST_STATUS 0x%08h, expected 0x00003F02", what, status));
     reg_read("EVENT_STATUS", status);
     pop_vectors(counts);
-    if (counts[SrcSelfTest] != 1)
-      fail($sformatf("%s: %0d SELF_TEST vectors", what, counts[SrcSelfTest]));
+    if (counts[RefSrcSelfTest] != 1)
+      fail($sformatf("%s: %0d SELF_TEST vectors", what, counts[RefSrcSelfTest]));
     clear_status(LgSources);
   endtask
 

@@ -36,7 +36,7 @@
   localparam int unsigned CampaignCoarse = 64;
   localparam int unsigned CampaignGap = 16;
   localparam int unsigned CampaignFine = 24;
-  localparam bit [31:0] EccSources = (32'h1 << SrcEccUncorrectable) | (32'h1 << SrcEccCorrected);
+  localparam bit [31:0] EccSources = (32'h1 << RefSrcEccUncorrectable) | (32'h1 << RefSrcEccCorrected);
 
   task automatic read_errlog(output tb_errlog_t entry);
     bit [31:0] data;
@@ -214,7 +214,7 @@
     tb_errlog_t entry;
     bit [31:0] events;
     int unsigned counts[16];
-    int unsigned source = (log_kind == EccCorrected) ? SrcEccCorrected : SrcEccUncorrectable;
+    int unsigned source = (log_kind == EccCorrected) ? RefSrcEccCorrected : RefSrcEccUncorrectable;
     if (!log_armed) return;
     read_errlog(entry);
     reg_read("EVENT_STATUS", events);
@@ -527,7 +527,7 @@
           fail($sformatf("bank %0d column %0d row bit %0d stuck at %0d: error log %s", bank, column,
                          address_bit, value, errlog_text(entry)));
         if (((entry.row >> address_bit) & 1) != value) row_bit_seen++;
-        expect_one_vector(SrcEccUncorrectable, $sformatf("row bit %0d stuck at %0d on bank %0d",
+        expect_one_vector(RefSrcEccUncorrectable, $sformatf("row bit %0d stuck at %0d on bank %0d",
                                                          address_bit, value, bank));
         logged.push_back(entry);
         // Half 1 read in a coarse window is the previous frame's fine half, which its scan
@@ -619,7 +619,7 @@
           !bmb_ref_pkg::ref_syndrome_fits(Cfg, EccDouble, fault.first_bit, entry.syndrome))
         fail($sformatf("error log %s, expected kind 2 bank %0d row %0d slice %0d half 0 pixel %0d frame %0d",
                        errlog_text(entry), fault.bank, fault.row, fault.column, pixel, frame));
-      expect_one_vector(SrcEccUncorrectable, "double-bit error in the search");
+      expect_one_vector(RefSrcEccUncorrectable, "double-bit error in the search");
       targets.push_back(pixel);
       target_frames.push_back(int'(frame));
     end
@@ -651,7 +651,7 @@
     if (data != axi.wptr_records)
       fail($sformatf("%s: RING_WPTR %0d, %0d records had OKAY before the halt", what, data,
                      axi.wptr_records));
-    expect_one_vector(SrcRingError, what);
+    expect_one_vector(RefSrcRingError, what);
   endtask
 
   // Drops while halted: a whole frame's records between two gap starts
@@ -776,7 +776,7 @@
     wait_cleared();
     setup_block(CampaignCoarse, CampaignGap, CampaignFine);
     reg_write("WATCHDOG", RingWatchdog);
-    reg_write("EVENT_ENABLE", 32'h1 << SrcRingError);
+    reg_write("EVENT_ENABLE", 32'h1 << RefSrcRingError);
     scene_targets(1.0, 0.6);
     start_frames();
     run_frames(1);
@@ -813,7 +813,7 @@
     axi.aw_ready_pct = 100;
     axi.w_ready_pct = 100;
     axi.b_delay_max = 8;
-    reg_write("EVENT_ENABLE", 32'h1 << SrcWatchdog);
+    reg_write("EVENT_ENABLE", 32'h1 << RefSrcWatchdog);
     scene_targets(1.0, 0.6);
     start_frames();
     run_frames(1);
@@ -868,8 +868,8 @@
     if (longint'(expiries) < sb.watchdog_ctx + sb.fine_watchdogs)
       fail($sformatf("WATCHDOGS %0d, the ctx and res channels show %0d pixels given up", expiries,
                      sb.watchdog_ctx + sb.fine_watchdogs));
-    if (!events[SrcWatchdog] || counts[SrcWatchdog] != 1)
-      fail($sformatf("EVENT_STATUS 0x%04h and %0d WATCHDOG vectors", events[15:0], counts[SrcWatchdog]));
+    if (!events[RefSrcWatchdog] || counts[RefSrcWatchdog] != 1)
+      fail($sformatf("EVENT_STATUS 0x%04h and %0d WATCHDOG vectors", events[15:0], counts[RefSrcWatchdog]));
     // With the watchdog off every record is exact again
     for (int frame = int'(exact_from); frame < int'(sb.frames.frame); frame++)
       if (!sb.cause_records.exists(frame) || sb.cause_records[frame][0] != Cfg.Pixels)
@@ -883,6 +883,7 @@
     int unsigned length = CampaignCoarse + CampaignGap + CampaignFine;
     int unsigned conflict_frame;
     bit [31:0] misses;
+    bit [31:0] irq_status;
     longint dropped;
     sb.allow_drops = 1'b1;
     reset_block();
@@ -917,4 +918,11 @@
         sb.cause_records[conflict_frame - 1][0] != Cfg.Pixels)
       fail($sformatf("frame %0d estimated under the one-bank stream lacks exact records",
                      conflict_frame - 1));
+
+    // Nothing clears EVENT_STATUS after the reset, so each of the 16 sources queues at most one
+    // vector and the queue cannot overflow before the LANE_DROP vector. LOST confirms it.
+    expect_one_vector(RefSrcLaneDrop, "events dropped at full lane queues");
+    reg_read("IRQ_STATUS", irq_status);
+    if (irq_status[8])
+      fail($sformatf("IRQ_STATUS 0x%08h, LOST set with at most one vector per source", irq_status));
   endtask

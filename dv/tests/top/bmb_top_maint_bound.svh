@@ -288,9 +288,9 @@
       fail($sformatf("%s: WATCHDOGS %0d, %0d before the host request", what, data,
                      watchdogs_before));
     reg_read("EVENT_STATUS", data);
-    if (!data[SrcWatchdog])
+    if (!data[RefSrcWatchdog])
       fail($sformatf("%s: EVENT_STATUS 0x%04h without WATCHDOG", what, data[15:0]));
-    expect_only_vectors('{SrcWatchdog}, what);
+    expect_only_vectors('{RefSrcWatchdog}, what);
     clear_status(32'hFFFF);
   endtask
 
@@ -380,7 +380,7 @@
     if (status != SelftestPassed)
       fail($sformatf("self-test started while PENDING: SELFTEST_STATUS 0x%08h, expected 0x%08h",
                      status, SelftestPassed));
-    expect_only_vectors('{SrcSelfTest, SrcTableError}, "self-test started while PENDING");
+    expect_only_vectors('{RefSrcSelfTest, RefSrcTableError}, "self-test started while PENDING");
     clear_status(32'hFFFF);
     read_after_timeout(TimeoutBank, TimeoutRow + 1, other, "next GO after PENDING");
 

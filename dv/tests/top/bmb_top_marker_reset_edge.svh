@@ -55,7 +55,7 @@
     reg_read("EVENT_STATUS", events);
     $display("FIGURE marker_reset_edge: SHOTS_LOST %0d DEGRADED_FRAMES %0d EVENT_STATUS 0x%04h",
              lost, degraded, events[15:0]);
-    if (lost != 0 || degraded != 0 || events[SrcSeqGap])
+    if (lost != 0 || degraded != 0 || events[RefSrcSeqGap])
       fail($sformatf("SHOTS_LOST %0d DEGRADED_FRAMES %0d EVENT_STATUS 0x%04h: the marker in reset was taken",
                      lost, degraded, events[15:0]));
   endtask

@@ -81,7 +81,7 @@
       finish_test();
     end
     reg_read("EVENT_STATUS", data);
-    if (!data[SrcMarkerTimeout])
+    if (!data[RefSrcMarkerTimeout])
       fail($sformatf("%s: EVENT_STATUS 0x%04h without MARKER_TIMEOUT", what, data[15:0]));
     clear_status(32'hFFFF);
     drain_vectors();

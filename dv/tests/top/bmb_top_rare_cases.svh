@@ -467,7 +467,7 @@
     reset_block();
     wait_cleared();
     setup_block(64, 16, 24);
-    reg_write("EVENT_ENABLE", 32'h1 << SrcWatchdog);
+    reg_write("EVENT_ENABLE", 32'h1 << RefSrcWatchdog);
     scene_targets(1.0, 0.6);
     start_frames();
     run_frames(1);
@@ -486,7 +486,7 @@
     wait_frame_index(1, 64 + 16);
     reg_read("WATCHDOGS", value_after);
     reg_write("WATCHDOG", 1000000);
-    expect_one_vector(SrcWatchdog, "search given up");
+    expect_one_vector(RefSrcWatchdog, "search given up");
 
     // The given-up entry as the host sees it: no window, ambient 0, cause watchdog, tag 1
     begin
@@ -671,7 +671,7 @@
     wait_cleared();
     setup_block(64, 16, 24);
     scene_every_pixel(1.0, 0.6);
-    reg_write("EVENT_ENABLE", 32'h1 << SrcFrameAbort);
+    reg_write("EVENT_ENABLE", 32'h1 << RefSrcFrameAbort);
     fork
       watch_results();
       watch_abort_queue();
@@ -720,7 +720,7 @@
     final_checks(1'b1);
     check_record_count();
     void'(sb.check_abort_records());
-    expect_one_vector(SrcFrameAbort, "four aborts");
+    expect_one_vector(RefSrcFrameAbort, "four aborts");
 
     // Frames leave in the order they ended or were aborted, each with all its records
     foreach (record_frames[index])

@@ -198,7 +198,7 @@
     if (full != 0) fail($sformatf("RING_DROP_FULL %0d with the ring never full", full));
     if (fifo == 0) fail("RING_DROP_FIFO 0: the processing deadline dropped nothing, the case is not reached");
     if (aged == 0) fail("RING_DROP_AGE 0: no held record reached its age limit, the case is not reached");
-    if (!events[SrcResultOverflow])
+    if (!events[RefSrcResultOverflow])
       fail($sformatf("EVENT_STATUS 0x%04h lacks RESULT_OVERFLOW after records were dropped at the queue",
                      events[15:0]));
 

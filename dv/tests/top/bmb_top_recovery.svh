@@ -241,7 +241,7 @@
     reset_block();
     wait_cleared();
     setup_block(64, 16, 24);
-    reg_write("EVENT_ENABLE", 32'h1 << SrcFrameAbort);
+    reg_write("EVENT_ENABLE", 32'h1 << RefSrcFrameAbort);
     scene_targets(1.0, 0.6);
     start_frames();
     run_frames(1);
@@ -250,15 +250,15 @@
       clear_status(32'hFFFF);
       pop_vectors(counts);
       abort_at(PhaseCoarse, 20, delta);
-      expect_one_vector(SrcFrameAbort, "abort in the coarse phase");
+      expect_one_vector(RefSrcFrameAbort, "abort in the coarse phase");
       run_frames(1);
       clear_status(32'hFFFF);
       abort_at(PhaseGap, 64 + 3, delta);
-      expect_one_vector(SrcFrameAbort, "abort in the gap");
+      expect_one_vector(RefSrcFrameAbort, "abort in the gap");
       run_frames(1);
       clear_status(32'hFFFF);
       abort_at(PhaseFine, 64 + 16 + 8, delta);
-      expect_one_vector(SrcFrameAbort, "abort in the fine phase");
+      expect_one_vector(RefSrcFrameAbort, "abort in the fine phase");
       run_frames(1);
     end
     run_frames(1);
@@ -342,7 +342,7 @@
     if (status != 32'h3F02)
       fail($sformatf("%s: SELFTEST_STATUS 0x%08h, expected DONE and every pass bit (0x00003F02)",
                      what, status));
-    expect_one_vector(SrcSelfTest, what);
+    expect_one_vector(RefSrcSelfTest, what);
     for (int row = 0; row < 3; row++) check_word_zero(0, row, what);
     for (int entry = 0; entry < 2; entry++) begin
       reg_read("LG", data, entry);
@@ -396,7 +396,7 @@
     reset_block();
     wait_cleared();
     setup_block(64, 16, 24);
-    reg_write("EVENT_ENABLE", 32'h1 << SrcSelfTest);
+    reg_write("EVENT_ENABLE", 32'h1 << RefSrcSelfTest);
     scene_targets(1.0, 0.6);
     start_frames();
     // The self-test is refused while enabled

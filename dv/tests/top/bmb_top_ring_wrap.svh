@@ -64,7 +64,7 @@
     if (longint'(full) + longint'(fifo) != sb.res_count - longint'(expected_wptr))
       fail($sformatf("full ring: RING_DROP_FULL %0d + RING_DROP_FIFO %0d, expected %0d records not placed",
                      full, fifo, sb.res_count - longint'(expected_wptr)));
-    if (!events[SrcRingOverflow]) fail("full ring: no RING_OVERFLOW event");
+    if (!events[RefSrcRingOverflow]) fail("full ring: no RING_OVERFLOW event");
     final_checks(1'b1);
   endtask
 

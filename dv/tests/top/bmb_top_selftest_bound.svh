@@ -168,8 +168,8 @@
       fail($sformatf("%s: request still offered with PENDING clear (maint_valid %0d lg_req_valid %0d)",
                      label, u_dut.maint_valid, u_dut.lg_req_valid));
     reg_read("EVENT_STATUS", data);
-    if (!data[SrcSelfTest]) fail($sformatf("%s: EVENT_STATUS 0x%04h without SELF_TEST", label, data[15:0]));
-    expect_only_vectors('{SrcSelfTest}, label);
+    if (!data[RefSrcSelfTest]) fail($sformatf("%s: EVENT_STATUS 0x%04h without SELF_TEST", label, data[15:0]));
+    expect_only_vectors('{RefSrcSelfTest}, label);
     clear_status(32'hFFFF);
   endtask
 
@@ -203,7 +203,7 @@
     $display("FIGURE selftest_timeout %s: SELFTEST_STATUS 0x%08h", what, status);
     if (status != SelftestPassed)
       fail($sformatf("%s: SELFTEST_STATUS 0x%08h, expected 0x%08h", what, status, SelftestPassed));
-    expect_only_vectors('{SrcSelfTest, SrcTableError}, what);
+    expect_only_vectors('{RefSrcSelfTest, RefSrcTableError}, what);
     clear_status(32'hFFFF);
     for (int row = 0; row < 3; row++) maint_read_row(row);
     for (int pixel = 0; pixel < 2; pixel++) expect_lg_entry(pixel, TbLgEmpty, what);
@@ -285,8 +285,8 @@
     $display("FIGURE selftest_timeout %s: SELFTEST_STATUS 0x%08h", label, data);
     if (data != final_status)
       fail($sformatf("%s: SELFTEST_STATUS 0x%08h, expected 0x%08h", label, data, final_status));
-    if (final_status == TimeoutInStep0) expect_only_vectors('{SrcSelfTest}, label);
-    else expect_only_vectors('{SrcSelfTest, SrcTableError}, label);
+    if (final_status == TimeoutInStep0) expect_only_vectors('{RefSrcSelfTest}, label);
+    else expect_only_vectors('{RefSrcSelfTest, RefSrcTableError}, label);
     clear_status(32'hFFFF);
   endtask
 
@@ -362,7 +362,7 @@
       if (maint_takes.size() != 1)
         fail($sformatf("%s: %0d requests taken by the accumulator, one expected", label,
                        maint_takes.size()));
-      expect_only_vectors('{SrcWatchdog}, label);
+      expect_only_vectors('{RefSrcWatchdog}, label);
       clear_status(32'hFFFF);
     end
 
@@ -426,7 +426,7 @@
     if (status != SelftestPassed)
       fail($sformatf("%s, measuring self-test: SELFTEST_STATUS 0x%08h, expected 0x%08h", what,
                      status, SelftestPassed));
-    expect_only_vectors('{SrcSelfTest, SrcTableError}, {what, ", measuring self-test"});
+    expect_only_vectors('{RefSrcSelfTest, RefSrcTableError}, {what, ", measuring self-test"});
     if (maint_takes.size() == 0 || maint_takes[0] <= released || maint_takes[0] > released + 1000) begin
       fail($sformatf("%s: the measuring self-test's first request was taken at edge %0d, its wait ended at %0d",
                      what, (maint_takes.size() > 0) ? maint_takes[0] : 0, released));
@@ -457,7 +457,7 @@
       fail($sformatf("%s: SELFTEST_STATUS 0x%08h, expected 0x%08h with or without PENDING", what,
                      status, TimeoutInStep0));
     expect_pending_clear(TimeoutInStep0, what);
-    expect_only_vectors('{SrcSelfTest}, what);
+    expect_only_vectors('{RefSrcSelfTest}, what);
     clear_status(32'hFFFF);
 
     // The late write carries the fault of its step: one flipped data bit of slice 0
@@ -520,7 +520,7 @@
     grown.delete();
     grown["TABLE_UNCORRECTABLE"] = 1;
     expect_growth(baseline, grown, "entry 0 read after the table timeout");
-    expect_only_vectors('{SrcTableError}, "entry 0 read after the table timeout");
+    expect_only_vectors('{RefSrcTableError}, "entry 0 read after the table timeout");
     clear_status(32'hFFFF);
 
     // Once more, then a new self-test
@@ -538,7 +538,7 @@
     if (status != SelftestPassed)
       fail($sformatf("self-test started after the table timeout: SELFTEST_STATUS 0x%08h, expected 0x%08h",
                      status, SelftestPassed));
-    expect_only_vectors('{SrcSelfTest, SrcTableError}, "self-test started after the table timeout");
+    expect_only_vectors('{RefSrcSelfTest, RefSrcTableError}, "self-test started after the table timeout");
     clear_status(32'hFFFF);
     grown.delete();
     grown["TABLE_UNCORRECTABLE"] = 1;
@@ -682,13 +682,13 @@
     grown["TABLE_CHECK_ERRORS"] = 2 * check_errors;
     expect_growth(baseline, grown, what);
     reg_read("EVENT_STATUS", events);
-    if (events[SrcTableError] != (error_reads > 0) || events[SrcEccCorrected] != (corrected > 0))
+    if (events[RefSrcTableError] != (error_reads > 0) || events[RefSrcEccCorrected] != (corrected > 0))
       fail($sformatf("%s: EVENT_STATUS 0x%04h, expected TABLE_ERROR %0d and ECC_CORRECTED %0d",
                      what, events[15:0], error_reads > 0, corrected > 0));
     begin
       int unsigned sources[$];
-      if (corrected > 0) sources.push_back(SrcEccCorrected);
-      if (error_reads > 0) sources.push_back(SrcTableError);
+      if (corrected > 0) sources.push_back(RefSrcEccCorrected);
+      if (error_reads > 0) sources.push_back(RefSrcTableError);
       expect_only_vectors(sources, what);
     end
     if (table_error_pulses - pulses != error_reads)

@@ -284,7 +284,7 @@
       fail("TABLE_CORRECTED does not count every corrected read");
     if (uncorrectable_after - uncorrectable_before != expect_uncorrectable)
       fail("TABLE_UNCORRECTABLE does not count every uncorrectable read");
-    if (!events[SrcTableError] || !events[SrcEccCorrected])
+    if (!events[RefSrcTableError] || !events[RefSrcEccCorrected])
       fail($sformatf("EVENT_STATUS 0x%04h lacks TABLE_ERROR or ECC_CORRECTED", events[15:0]));
     if (wrong_good != 0) fail($sformatf("%0d wrong records read as good", wrong_good));
     lg_read_all();
@@ -729,7 +729,7 @@
     if (value[15:0] != 16'hC000)
       fail($sformatf("EVENT_STATUS 0x%04h after the self-test, expected SELF_TEST and TABLE_ERROR alone",
                      value[15:0]));
-    expect_vectors('{SrcSelfTest, SrcTableError});
+    expect_vectors('{RefSrcSelfTest, RefSrcTableError});
 
     // Entries 0 and 1 EMPTY, the others as before
     env_table.selftest_started(longint'(cycle));

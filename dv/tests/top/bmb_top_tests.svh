@@ -72,12 +72,13 @@
     if (full_before != produced - 16)
       fail($sformatf("ring of 16 without a reader: RING_DROP_FULL %0d for %0d records", full_before,
                      produced));
-    if (!events[SrcRingOverflow] || !events[SrcRingThreshold])
+    if (!events[RefSrcRingOverflow] || !events[RefSrcRingThreshold])
       fail($sformatf("ring full: EVENT_STATUS 0x%04h lacks RING_OVERFLOW or RING_THRESHOLD", events));
-    expect_vectors('{SrcRingThreshold, SrcRingOverflow});
+    expect_vectors('{RefSrcRingThreshold, RefSrcRingOverflow});
 
     // The first burst of a fresh ring gets SLVERR: the ring halts and drops the rest
     clear_status(32'hFFFF);
+    drain_vectors();
     reg_write("RING_CTRL", 0);
     reg_write("RING_SIZE", 8);
     axi.error_addr = 32'h8000_0000;
@@ -92,7 +93,8 @@
     reg_read("EVENT_STATUS", events);
     $display("FIGURE ring error: STATUS 0x%08h EVENT_STATUS 0x%04h", data, events);
     if (!data[4]) fail("STATUS.RING_HALTED not set after SLVERR");
-    if (!events[SrcRingError]) fail("RING_ERROR event missing after SLVERR");
+    if (!events[RefSrcRingError]) fail("RING_ERROR event missing after SLVERR");
+    expect_one_vector(RefSrcRingError, "SLVERR");
     final_checks(1'b1);
   endtask
 
@@ -103,8 +105,9 @@
     for (int tries = 0; tries < 20; tries++) begin
       reg_read("IRQ_VECTOR", data);
       if (!data[31]) break;
-      if (data[5:4] != irq_class(data[3:0]))
-        fail($sformatf("vector 0x%08h has the wrong class", data));
+      if (data != bmb_ref_pkg::ref_irq_vector(data[3:0]))
+        fail($sformatf("IRQ_VECTOR 0x%08h, the model gives 0x%08h for its source", data,
+                       bmb_ref_pkg::ref_irq_vector(data[3:0])));
       seen[data[3:0]] = 1'b1;
     end
     foreach (sources[index])
@@ -158,7 +161,7 @@
     drain_block();
     final_checks(1'b1);
     reg_read("EVENT_STATUS", events);
-    if (!events[SrcFrameAbort]) fail("FRAME_ABORT event missing");
+    if (!events[RefSrcFrameAbort]) fail("FRAME_ABORT event missing");
     foreach (sb.frames.aborted_frames[index]) begin
       int frame = sb.frames.aborted_frames[index];
       longint records = sb.sequence_records.exists(frame) ? sb.sequence_records[frame] : 0;
@@ -222,7 +225,7 @@
     if (sb.res_cause[CauseWatchdog] <= longint'(peak_given_up))
       fail("the fine estimator gave up no pixel at a limit of 300 cycles");
     if (sb.res_checked == 0) fail("no record was checked against the model");
-    if (!events[SrcWatchdog]) fail("WATCHDOG event missing");
+    if (!events[RefSrcWatchdog]) fail("WATCHDOG event missing");
     check_record_count();
   endtask
 
@@ -426,8 +429,8 @@
     reg_read("EVENT_STATUS", events);
     $display("FIGURE ecc corrected %0d uncorrectable %0d flagged pixels %0d EVENT_STATUS 0x%04h",
              corrected, uncorrectable, sb.flagged_pixels, events);
-    if (corrected == 0 || !events[SrcEccCorrected]) fail("single-bit error not reported as corrected");
-    if (uncorrectable == 0 || !events[SrcEccUncorrectable])
+    if (corrected == 0 || !events[RefSrcEccCorrected]) fail("single-bit error not reported as corrected");
+    if (uncorrectable == 0 || !events[RefSrcEccUncorrectable])
       fail("double-bit error not reported as uncorrectable");
     if (!sb.ctx_store.exists(double_frame * PixelsMax + DoublePixel) ||
         sb.ctx_store[double_frame * PixelsMax + DoublePixel].cause != CauseEcc)
@@ -1190,9 +1193,9 @@
         fail($sformatf("STATUS 0x%08h after the self-test, IDLE high and SELFTEST_BUSY low expected", data));
       reg_read("EVENT_STATUS", events);
       $display("FIGURE self-test run %0d: EVENT_STATUS 0x%04h", run, events);
-      if (!events[SrcSelfTest]) fail("SELF_TEST event missing after the self-test");
-      if (!events[SrcTableError]) fail("TABLE_ERROR event missing after the corrupt table entry");
-      expect_vectors('{SrcSelfTest, SrcTableError});
+      if (!events[RefSrcSelfTest]) fail("SELF_TEST event missing after the self-test");
+      if (!events[RefSrcTableError]) fail("TABLE_ERROR event missing after the corrupt table entry");
+      expect_vectors('{RefSrcSelfTest, RefSrcTableError});
       clear_status(32'hFFFF);
       drain_vectors();
     end
@@ -1244,10 +1247,6 @@
     reg_write("EVENT_STATUS", bits);
   endtask
 
-  function automatic bit [31:0] vector_of(int unsigned source);
-    return IrqValid | (32'(irq_class(source)) << 4) | 32'(source);
-  endfunction
-
   task automatic check_irq_queue();
     bit [31:0] data;
     bit [31:0] status;
@@ -1257,7 +1256,7 @@
     int unsigned event_latency;
     int unsigned pop_latency;
     spad.stream = StreamOff;
-    reg_write("EVENT_ENABLE", 32'h1 << SrcLaneParity);
+    reg_write("EVENT_ENABLE", 32'h1 << RefSrcLaneParity);
     clear_status(32'hFFFF);
     drain_vectors();
 
@@ -1267,7 +1266,9 @@
     event_latency = int'(irq_rise - bad_event_cycle);
     apb.transfer(1'b0, reg_addr("IRQ_VECTOR", 0), 0, 0, data, status[0]);
     setup_cycle = apb.last_setup_cycle;
-    if (data != vector_of(SrcLaneParity)) fail($sformatf("IRQ_VECTOR 0x%08h, expected 0x%08h", data, vector_of(SrcLaneParity)));
+    if (data != bmb_ref_pkg::ref_irq_vector(RefSrcLaneParity))
+      fail($sformatf("IRQ_VECTOR 0x%08h, expected 0x%08h", data,
+                     bmb_ref_pkg::ref_irq_vector(RefSrcLaneParity)));
     wait_irq_edge(1'b0, irq_fall);
     pop_latency = int'(irq_fall - setup_cycle);
     $display("FIGURE irq latency event-to-irq %0d cycles, setup-to-irq-fall %0d cycles", event_latency, pop_latency);
@@ -1280,7 +1281,7 @@
 
     // Fill the queue one event and one W1C clear at a time, then one more is lost
     for (int entry = 0; entry < IrqQueueDepth + 1; entry++) begin
-      clear_status(32'h1 << SrcLaneParity);
+      clear_status(32'h1 << RefSrcLaneParity);
       parity_event_at(cycle + 3);
       cycles(event_latency + 2);
     end
@@ -1292,7 +1293,7 @@
     if (status[8]) fail("IRQ_STATUS.LOST not cleared by W1C");
 
     // Push and pop in one cycle on a full queue: the pop frees the slot, nothing is lost
-    clear_status(32'h1 << SrcLaneParity);
+    clear_status(32'h1 << RefSrcLaneParity);
     for (int shift = -3; shift <= 0; shift++) begin
       longint unsigned setup_at = cycle + 20;
       longint unsigned pop_cycle = setup_at + pop_latency;
@@ -1310,13 +1311,13 @@
       $display("FIGURE irq push %0d cycles from the pop on a full queue: IRQ_STATUS 0x%08h", shift,
                status);
       if (status[8]) reg_write("IRQ_STATUS", IrqLost);
-      clear_status(32'h1 << SrcLaneParity);
+      clear_status(32'h1 << RefSrcLaneParity);
       // Refill to 16
       reg_read("IRQ_STATUS", status);
       while (status[4:0] < IrqQueueDepth) begin
         parity_event_at(cycle + 3);
         cycles(event_latency + 2);
-        clear_status(32'h1 << SrcLaneParity);
+        clear_status(32'h1 << RefSrcLaneParity);
         reg_read("IRQ_STATUS", status);
       end
     end
