@@ -94,8 +94,9 @@ coverage:
 	  $(foreach point,$(COVERAGE_KNOWN_MISSED),--known-missed "$(point)=$(COVERAGE_REASON_$(point))") \
 	  $(TESTS)
 
-# Mutation testing: the rows of dv/mutants/mutants.tsv, each compiled once from a mutated
-# copy of rtl/ and run against its own target, MUTANT_JOBS rows at a time on NPROC cores.
+# Mutation testing: the rows of dv/mutants/mutants.tsv and dv/mutants/reported.tsv, each
+# compiled once from a mutated copy of rtl/ and run against its own target, MUTANT_JOBS rows
+# at a time on NPROC cores.
 # The runner gets a plain "make", not $(MAKE), so that make -n only prints this line.
 # A target that passed in make test on the same sources (results in $(BUILD)/logs) needs no
 # baseline run. MUTANT_RECORD=<file> writes the measured row times. The rows share their
@@ -125,7 +126,8 @@ build-fine-deadline build-fine-abort build-fine-watchdog build-fine-burst \
   build-fine-sweep: $(FINE_DIR)/default/Vtb_fine
 
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --rtl $(RTL) \
+	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv \
+	  --table dv/mutants/reported.tsv --rtl $(RTL) \
 	  --build $(BUILD)/mutants --cores $(NPROC) --jobs $(MUTANT_JOBS) \
 	  --timeout $(MUTANT_TIMEOUT) --make make $(if $(MUTANT_IDS),--ids $(MUTANT_IDS)) \
 	  --test-results $(BUILD)/logs/results.tsv --inputs-hash $(INPUTS_HASH) \

@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Runs the deliberate test bugs of mutants.tsv. Each row is applied to its own copy of rtl/
-in a tree of its own under the build folder (never to the product RTL), where the rest of
-the repository is linked. The copy is compiled once through the build-<name> target of each
+"""Runs the deliberate test bugs of the --table files in one pool: the drawn rows of
+mutants.tsv and the faults of reported.tsv, which were found outside the draw. Each row is
+applied to its own copy of rtl/ in a tree of its own under the build folder (never to the
+product RTL), where the rest of the repository is linked. The copy is compiled once through the build-<name> target of each
 of the row's targets, then the targets run against it, with make started in the tree and
 RTL=rtl BUILD=build MUTANT=1. Rows run side by side, up to --jobs at a time, longest first
 by the measured seconds per target in --durations. Every target must pass on the unmutated
@@ -24,8 +25,8 @@ Verdicts:
 Only killed counts as killed. A surviving row with a reason in its waiver column is proved
 equivalent when dv/mutants/proofs/ holds a proof for it and its waiver does not say "by
 argument" (make mutant-proofs runs the proofs, this script does not), and waived by argument
-otherwise. At most two rows may be waived by argument. A surviving row without a waiver is
-a known survivor when it is listed in the known-survivors file. The run exits nonzero when
+otherwise. At most two rows of mutants.tsv may be waived by argument. A surviving row without
+a waiver is a known survivor when it is listed in the known-survivors file. The run exits nonzero when
 any other row is left: an unlisted survivor, a build error, a time-out, a stale row or a
 failing baseline.
 """
@@ -55,6 +56,7 @@ TREE_LINKS = ("Makefile", "dv", "sw")
 PAUSE = ""
 PROOF_KINDS = (".eqy", ".sby", ".ys")
 ARGUED_LIMIT = 2
+DRAWN_TABLE = "mutants.tsv"
 
 
 def proofs_of(row_id):
@@ -66,7 +68,7 @@ def proofs_of(row_id):
     return sorted(os.path.relpath(path, REPO) for path in found)
 
 
-def read_table(path):
+def read_table(path, name):
     rows = []
     for number, text in enumerate(open(path).read().split("\n"), 1):
         if not text.strip() or text.startswith("#") or text.startswith("id\t"):
@@ -76,6 +78,7 @@ def read_table(path):
             sys.exit(f"run_mutants: {path}:{number}: a row needs at least 7 columns")
         row = dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields))))
         row["targets"] = row["target"].split()
+        row["table"] = name
         if not row["targets"]:
             sys.exit(f"run_mutants: {path}:{number}: the row names no target")
         rows.append(row)
@@ -497,7 +500,9 @@ def write_durations(path, outcomes, jobs, cores):
 def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
-    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--table", action="append",
+                        help="a table of rows; give it again for more tables "
+                             "(default: dv/mutants/mutants.tsv)")
     parser.add_argument("--rtl", default="rtl")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--cores", type=int, default=len(os.sched_getaffinity(0)),
@@ -539,16 +544,20 @@ def main():
     PAUSE = os.path.abspath(args.wait_while) if args.wait_while else ""
     run_start = time.monotonic()
 
-    rows = read_table(args.table)
+    tables = args.table or ["dv/mutants/mutants.tsv"]
+    rows = [row for table in tables for row in read_table(table, os.path.basename(table))]
+    doubled = sorted({row["id"] for row in rows if [r["id"] for r in rows].count(row["id"]) > 1})
+    if doubled:
+        sys.exit(f"run_mutants: rows {' '.join(doubled)} are in more than one table")
     only = top_tests({t for row in rows for t in row["targets"]})
     if args.ids:
         wanted = {i for item in args.ids for i in item.split(",") if i}
         missing = sorted(wanted - {row["id"] for row in rows})
         if missing:
-            sys.exit(f"run_mutants: no rows {' '.join(missing)} in {args.table}")
+            sys.exit(f"run_mutants: no rows {' '.join(missing)} in {' '.join(tables)}")
         rows = [row for row in rows if row["id"] in wanted]
     if not rows:
-        print(f"mutants: {args.table} has no rows to run")
+        print(f"mutants: {' '.join(tables)} have no rows to run")
         return 1
     cores = max(1, args.cores)
     jobs = max(1, args.jobs or cores)
@@ -641,6 +650,8 @@ def main():
         print(f"mutants: durations written to {args.record}")
 
     known = read_known(args.known)
+    tables = [os.path.basename(table) for table in tables]
+    table_of = {out.row["id"]: out.row["table"] for out in outcomes}
     outcomes.sort(key=lambda out: out.row["id"])
     print()
     print(f"{'id':<6} {'verdict':<12} {'category':<8} {'target':<24} {'where':<26} change / waiver")
@@ -688,22 +699,27 @@ def main():
         if ids:
             print(f"mutants: {name}: {' '.join(ids)}")
     failed = groups["survived"] + groups["build-error"] + groups["other"]
-    if len(groups["argued"]) > ARGUED_LIMIT:
-        print(f"mutants: {len(groups['argued'])} rows waived by argument, at most "
+    drawn_argued = [i for i in groups["argued"] if table_of[i] == DRAWN_TABLE]
+    if len(drawn_argued) > ARGUED_LIMIT:
+        print(f"mutants: {len(drawn_argued)} rows of {DRAWN_TABLE} waived by argument, at most "
               f"{ARGUED_LIMIT} are allowed")
-        failed = failed + groups["argued"]
+        failed = failed + drawn_argued
     if failed:
         print(f"mutants: logs in {args.build}/<id>/run.log")
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print(f"mutants: {time.monotonic() - run_start:.0f} s wall clock, cpu "
           f"{usage.ru_utime + usage.ru_stime:.0f} s, largest process "
           f"{usage.ru_maxrss / 1024:.0f} MB")
-    survived = len(groups["known"]) + len(groups["survived"])
-    print(f"mutants: {len(outcomes)} rows: {len(groups['killed'])} killed, "
-          f"{len(groups['proved'])} proved equivalent, {len(groups['argued'])} waived by argument, "
-          f"{survived} survived ({len(groups['known'])} known), "
-          f"{len(groups['build-error'])} build errors, {len(groups['other'])} other "
-          "(time-out, stale or baseline)")
+    for table in [None] + (tables if len(tables) > 1 else []):
+        def count(name):
+            return sum(1 for i in groups[name] if table is None or table_of[i] == table)
+        ids = [out for out in outcomes if table is None or out.row["table"] == table]
+        survived = count("known") + count("survived")
+        print(f"mutants: {len(ids)} rows{'' if table is None else ' of ' + table}: "
+              f"{count('killed')} killed, {count('proved')} proved equivalent, "
+              f"{count('argued')} waived by argument, {survived} survived ({count('known')} "
+              f"known), {count('build-error')} build errors, {count('other')} other "
+              "(time-out, stale or baseline)")
     return 1 if failed else 0
 
 
