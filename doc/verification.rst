@@ -194,7 +194,10 @@ markers it sent through the rules of :doc:`interface` and :doc:`sequencer`. The 
 (``dv/tests/top/bmb_top_markers.svh``) also run the reference model's sequencer
 (``bmb_ref_seq``) on every marker and fail when its frame, index, phase or degraded flag
 differs from the tracker's. Calibration
-values come from a shadow of the registers the test wrote, never from the design.
+values come from a shadow of the registers the test wrote, never from the design. The
+interrupt source codes, their classes and the ``IRQ_VECTOR`` value (``ref_irq_vector``) are
+the model's own, typed in from :doc:`interface` (Interrupts), so a wrong code in ``bmb_pkg``
+moves the design's vectors and status bits but not the expected ones.
 
 The double-precision model ``dv/model/bmb_fine_model.py`` bounds the accuracy. The model
 test writes every record, with its context and fine counts, in the fine estimator's
@@ -424,7 +427,8 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
        bit clear and no vector before
    * - ``test-top-ring``
      - A 16-record ring with no reader (threshold and overflow vectors, drop counter), then
-       SLVERR on the first burst of a fresh ring (halt, RING_ERROR)
+       SLVERR on the first burst of a fresh ring (halt, the RING_ERROR bit and exactly one
+       RING_ERROR vector of class error)
      - :doc:`result_store`
    * - ``test-top-ring_wrap``
      - A 64-record ring read by a fast host through five frames, so both pointers pass the
@@ -880,7 +884,8 @@ with AXI backpressure, random B delays and APB idle gaps. Seeds are fixed
      - The one-bank stream through the 64-shot coarse phase of frame 2 while frame 1 is
        estimated
      - drops, every one counted (accepted events equal counts plus ``LOSS``), no record with
-       cause deadline, ``DEADLINE_MISSES`` 0
+       cause deadline, ``DEADLINE_MISSES`` 0, the LANE_DROP bit and one LANE_DROP vector of
+       class overflow with LOST clear
    * - ``test-top-ring_errors``
      - SLVERR, DECERR and a withheld response with ``WATCHDOG`` at 3,000 cycles, each on the
        next burst after a gap start. The ring is re-armed a frame later, the third time with
@@ -1873,6 +1878,18 @@ The cases of :doc:`design_review` R11 and R12 for the last-good table are in
 of the entry's age, two more flipped bits once it is marked) and ``test-top-table_inject``
 (a stuck row address bit in each macro column).
 
+Some codes and layouts that the ports show still reach the testbench from the design's
+package rather than from :doc:`interface`, so a one-line fault in their definition there
+moves the expected value with it. These are the order of the fields within a record and
+within a return (the scoreboard decodes every beat with the design's record struct, and
+the check code is taken over the same bits), the ``ERRLOG_KIND`` codes, the
+``STATUS.PHASE`` codes other than idle, the record cause of an aborted frame (SEQUENCE),
+the contents of the three builds with their ``BUILD`` and ``FINE_SCALE`` values, the
+burst length, which is also the testbench's only ``AWLEN`` limit, the width of the ring
+pointers, the slices of a histogram word and the bank hash at the top level. No test
+checks the field masks and codes of ``sw/bmb_tcspc_regs.h``, only its addresses and
+strides.
+
 The table tests leave these gaps. A refreshed entry that never reads STALE cannot be shown
 at ``TS_PRESCALE`` 0: ``MAX_AGE`` is at most 16,383 ticks, so an entry reads STALE once its
 frame started 16,384 cycles ago, and every top-level frame is longer than that. So
@@ -2206,13 +2223,16 @@ A survivor that still needs a test or a proof is listed with its reason in
 ``dv/mutants/known_survivors.tsv`` and in the README's known issues. ``make mutants`` counts
 a waived survivor as proved equivalent when ``dv/mutants/proofs/`` holds a proof for its
 row and its waiver does not say "by argument", and as waived by argument otherwise. It does
-not rerun the proofs, and it fails when more than two rows are waived by argument. The last
-line of the run counts the rows that were killed, proved equivalent, waived by argument,
-survived, ended in a build error and other (time-out, stale or baseline):
+not rerun the proofs, and it fails when more than two rows are waived by argument. The end of
+the run counts the rows that were killed, proved equivalent, waived by argument, survived,
+ended in a build error and other (time-out, stale or baseline), first over all rows and then
+for each table:
 
 .. code-block:: text
 
    mutants: <rows> rows: <n> killed, <n> proved equivalent, <n> waived by argument, <n> survived (<n> known), <n> build errors, <n> other (time-out, stale or baseline)
+   mutants: <rows> rows of mutants.tsv: ...
+   mutants: <rows> rows of reported.tsv: ...
 
 The run fails when any row survived without a waiver or a known-survivor entry, or ended in
 a build error, a time-out, a stale row or a failing baseline.
@@ -2446,6 +2466,33 @@ come back. Only line numbers, files, targets and waivers changed:
 The result store's four rows had fallen three lines behind their text after the ring
 writer's re-arm change. The runner found each by its text, which is unique in the file, and
 the table now gives the right lines.
+
+Reported faults
+~~~~~~~~~~~~~~~
+
+``dv/mutants/reported.tsv`` holds one-line faults that were found outside the draw and once
+passed every test, each with the test that now catches it. Its rows have the columns of the
+drawn table, ids from F0001 and the operator ``reported``. ``make mutants`` runs them in the
+same pool as the drawn rows and gives their counts on a line of their own. The limit of two
+rows waived by argument counts the drawn table only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 18 42
+
+   * - Row
+     - Fault
+     - Target
+     - Why it passed, and what catches it now
+   * - F0001
+     - ``SrcRingError`` 3 instead of 4 in ``bmb_pkg.sv``
+     - ``test-top-ring``
+     - The tests took the source codes from the design's package, so the expected source
+       moved with the fault. A ring error then sets ``EVENT_STATUS`` bit 3 and queues a
+       vector of class overflow, bit 4 never sets, and a lane drop raises nothing. The
+       codes now come from the reference model. ``test-top-ring`` expects bit 4 and one
+       vector 0x8000_0024 after the SLVERR, and ``test-top-single_bank`` expects bit 3 and
+       one vector 0x8000_0013 for its dropped events.
 
 Verdicts
 ~~~~~~~~

@@ -133,7 +133,7 @@ need eqy and SymbiYosys.
 | `make coverage` | line and branch coverage of the block and each unit, merged from the data files of the last `make test`, and the test plan's cover points; fails below 90% (exclusions in `dv/coverage/exclusions.tsv`, `doc/verification.rst`, Coverage) |
 | `make formal` | the SymbiYosys proofs under `dv/formal/`, `FORMAL_JOBS` at a time |
 | `make elab` | Yosys reads the default build and fails on latches, loops, undriven or multiply driven nets |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each compiled once and run against its own test, `MUTANT_JOBS` at a time (`doc/verification.rst`, Mutation testing) |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` and the reported faults of `dv/mutants/reported.tsv`, each compiled once and run against its own test, `MUTANT_JOBS` at a time (`doc/verification.rst`, Mutation testing) |
 | `make mutant-proofs` | the equivalence proofs behind waived test bugs, `dv/mutants/proofs/`, side by side |
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 450 MHz (outside CI) |
 | `make pnr` | layout of each unit through routing, checked at the slow and the fast corner (`UNIT=<module>` for one, outside CI) |
@@ -258,6 +258,12 @@ decision (see the fine estimator's Testbench files section). The range must stil
   walk whose cost grows faster than the cell count (Synthesis document, Gate-level runs of
   the whole block). The gate build judges every record against the model at the ring but
   does not watch the channels inside the block.
+- Some codes and layouts seen at the ports reach the testbench from the design's package
+  instead of the Interface document, so a one-line fault in their definition there could
+  pass every test. Among them are the order of the record's fields, the `ERRLOG_KIND` and
+  `STATUS.PHASE` codes, the cause code of an aborted frame and the contents of the three
+  builds (Verification document, Not covered). The interrupt source and class codes come
+  from the reference model.
 - The histogram bank's proofs hold for the smallest bank the RTL builds (four rows, a queue
   of 4 entries, 6-bit counters) and without ECC injection or raw maintenance writes, which
   only the unit tests cover. The lemmas on the word's total are proved for at most 2 per
