@@ -2470,11 +2470,11 @@ the table now gives the right lines.
 Reported faults
 ~~~~~~~~~~~~~~~
 
-``dv/mutants/reported.tsv`` holds one-line faults that were found outside the draw and once
-passed every test, each with the test that now catches it. Its rows have the columns of the
-drawn table, ids from F0001 and the operator ``reported``. ``make mutants`` runs them in the
-same pool as the drawn rows and gives their counts on a line of their own. The limit of two
-rows waived by argument counts the drawn table only.
+``dv/mutants/reported.tsv`` holds one-line faults found outside the draw, each with the test
+that catches it. Its rows have the columns of the drawn table, ids from F0001 and the
+operator ``reported``. ``make mutants`` runs them in the same pool as the drawn rows and
+gives their counts on a line of their own. The limit of two rows waived by argument counts
+the drawn table only.
 
 .. list-table::
    :header-rows: 1
@@ -2483,16 +2483,15 @@ rows waived by argument counts the drawn table only.
    * - Row
      - Fault
      - Target
-     - Why it passed, and what catches it now
+     - What the fault does, and what catches it
    * - F0001
      - ``SrcRingError`` 3 instead of 4 in ``bmb_pkg.sv``
      - ``test-top-ring``
-     - The tests took the source codes from the design's package, so the expected source
-       moved with the fault. A ring error then sets ``EVENT_STATUS`` bit 3 and queues a
-       vector of class overflow, bit 4 never sets, and a lane drop raises nothing. The
-       codes now come from the reference model. ``test-top-ring`` expects bit 4 and one
-       vector 0x8000_0024 after the SLVERR, and ``test-top-single_bank`` expects bit 3 and
-       one vector 0x8000_0013 for its dropped events.
+     - A ring error sets ``EVENT_STATUS`` bit 3 and queues a vector of class overflow, bit 4
+       never sets, and a lane drop raises nothing. With the reference model's codes,
+       ``test-top-ring`` expects bit 4 and one vector 0x8000_0024 after the SLVERR, and
+       ``test-top-single_bank`` expects bit 3 and one vector 0x8000_0013 for its dropped
+       events.
 
 Verdicts
 ~~~~~~~~
