@@ -68,7 +68,7 @@ def proofs_of(row_id):
     return sorted(os.path.relpath(path, REPO) for path in found)
 
 
-def read_table(path, name):
+def read_table(path, name=None):
     rows = []
     for number, text in enumerate(open(path).read().split("\n"), 1):
         if not text.strip() or text.startswith("#") or text.startswith("id\t"):
@@ -78,7 +78,7 @@ def read_table(path, name):
             sys.exit(f"run_mutants: {path}:{number}: a row needs at least 7 columns")
         row = dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields))))
         row["targets"] = row["target"].split()
-        row["table"] = name
+        row["table"] = name or os.path.basename(path)
         if not row["targets"]:
             sys.exit(f"run_mutants: {path}:{number}: the row names no target")
         rows.append(row)

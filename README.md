@@ -182,7 +182,7 @@ target that measured it.
 | Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | under unit port budgets that add up to the period on every crossing: `bmb_seq` of this release clean, 0 unrouted nets, 0 violations, worst setup +17.4 ps (WC) and +177.3 ps (BC), worst hold +23.7 ps (WC) and +14.8 ps (BC), 6,664 cells, 859 um^2. `bmb_accum_bank` with three macros routed with 0 unrouted nets and 0 violations, setup +236.8 ps (WC) and +656.4 ps (BC), but hold −21.0 ps (WC) and −1.4 ps (BC), so not clean (known issues). `bmb_peak` of this release clean, 0 unrouted nets, 0 violations, setup +134.3 ps (WC) and +243.8 ps (BC), hold +17.0 ps (WC) and +24.4 ps (BC), 31,787 cells, 4,270.5 um^2. `bmb_fine` (small build) routed with 0 unrouted nets and 0 violations, hold +15.0 ps (WC) and +32.4 ps (BC), setup +221.7 ps (BC) but −22.1 ps (WC) on one endpoint, so not clean (known issues). A clean layout of an earlier release under the former 30% budget: `bmb_regs` (+564.4 ps, +37.0 ps). Not met for the other units (known issues). No clock uncertainty or derate in these slacks | `make pnr UNIT=bmb_seq`, `make pnr UNIT=bmb_peak`, `make pnr UNIT=bmb_fine`, `make pnr UNIT=bmb_accum_bank NUM_CORES=4` |
 | The synthesized netlist passes a top-level test | `test-top-smoke` on the netlist of `make synth` (RTL of commit 49cef2a): 384 records in the ring, every one equal to the model, 15,849 accepted events, no drop or clip, 376,042 cycles; on the small build's netlist 96 records, every one equal to the model, 3,848 accepted events; the records are judged at the ring, the channels inside the block are not watched | `make gate-sim`, `make gate-sim SYNTH_BUILD=small` |
 | Every output known after reset from an all-X start, gate level | whole block, netlist of `make synth` (RTL of commit 49cef2a): all 6 control outputs (AXI valids and ready, `pready_o`, `pslverr_o`, `irq_o`) and all 19 outputs known 4 cycles after reset, 11 of 19 X before it, and the same on the small build's netlist; `bmb_seq` layout of this release: all 21 outputs (268 bits) known; `bmb_peak` layout of this release: all 5 outputs (71 bits) known; `bmb_accum_bank` layout of this release (not clean): all 20 outputs (242 bits) known | `make gate-reset-top`, `make gate-reset UNIT=bmb_seq`, `make gate-reset UNIT=bmb_peak`, `make gate-reset UNIT=bmb_accum_bank` |
-| Every deliberate test bug killed or proved equivalent, at most two waived by argument | the whole table of 39 rows in `.ci/run`: 35 killed, 2 proved equivalent in every build (M0008 by eqy, M0029 by a Yosys `sat` miter, both proved again by `make mutant-proofs`), 2 waived by argument (M0010, and M0030 in the small build only; M0030 is proved by eqy in the default and wide builds), 0 survived, 0 build errors, 0 time-outs; 3,366 s of CPU | `make mutants`, `make mutant-proofs` |
+| Every deliberate test bug killed or proved equivalent, at most two waived by argument | the whole table of 39 rows in `.ci/run`: 35 killed, 2 proved equivalent in every build (M0008 by eqy, M0029 by a Yosys `sat` miter, both proved again by `make mutant-proofs`), 2 waived by argument (M0010, and M0030 in the small build only; M0030 is proved by eqy in the default and wide builds), 0 survived, 0 build errors, 0 time-outs, 2,118 s of CPU with the reported fault below. The one reported fault (`dv/mutants/reported.tsv`) is killed by `test-top-ring` | `make mutants`, `make mutant-proofs` |
 | 90% of lines and branches of the RTL, block and each unit, and every cover point of the test plan | block 97.0% of lines and 97.5% of branches; ingress 100.0/100.0, accumulator 97.7/99.6, peak search 100.0/100.0, fine estimator 96.3/94.2, sequencer 99.5/99.3, result store 97.0/100.0, registers 98.3/97.4 (lines/branches %, no exclusion), over all 108 tests; every cover point of the test plan hit, `cover_sweep_queued_record` once (`make test-top-sweep_queued`) | `make coverage` after `make test`, in `.ci/run` |
 | Formal proofs at small sizes: order, nothing lost or duplicated, progress | proved by induction: `bmb_fifo` (depths 1, 3 and 4), `bmb_skid`, one ingress lane (accepted equal forwarded plus dropped), the interrupt queue (order, no loss with room, LOST at a full queue) and the ring writer (pointer moves only on OKAY, no burst across 4 KB or the ring's end, AW and W beat counts agree with W allowed ahead of the AW handshake, at most four outstanding, and no response of an earlier ring moves the pointer or the sent count, with no assumption on ENABLE); the record check code as masked parities equal to the bit-serial CRC-8 for every body; the histogram bank at its smallest build (four rows, a queue of 4, 6-bit counters): the scan slot (granted in its phase, no wait of 16 cycles), the maintenance slot (the bank's share of the 24-cycle bound), the queue bookkeeping of a tracked row, the ECC path of that row, the word lemmas of the saturating add and the word properties (a scan read of the row returns every increment pushed before its grant, and counters plus clip count equal the increments pushed), by induction | `make formal` in `.ci/run`: 10 of 10 proofs passed in 78 s on eight cores (`bank` 78 s, `bank_lemma` 45 s, `bank_word` 18 s) |
 | CI within half an hour on eight cores and 90 minutes on two | eight cores: not met, 2,915 s (48.6 min) on a fresh clone with an empty HOME, 18,860 s of CPU: lint 9 s, test 2,251 s wall and 14,494 s CPU (108 tests, the six simulator builds 1,780 s of CPU), coverage 6 s, elab 9 s, formal 89 s, mutant-proofs 250 s, and the mutant rows beside the tests ended 2,906 s after their start (3,366 s CPU). A layout run shared the machine throughout. Two cores: not measured; at least 9,430 s (157 min) from that CPU total, over the limit (known issues) | `.ci/run` |
