@@ -2,8 +2,9 @@
 """Runs the deliberate test bugs of the --table files in one pool: the drawn rows of
 mutants.tsv and the faults of reported.tsv, which were found outside the draw. Each row is
 applied to its own copy of rtl/ in a tree of its own under the build folder (never to the
-product RTL), where the rest of the repository is linked. The copy is compiled once through the build-<name> target of each
-of the row's targets, then the targets run against it, with make started in the tree and
+product RTL), where the rest of the repository is linked. The copy is compiled once through
+the build-<name> target of each of the row's targets, then the targets run against it, with
+make started in the tree and
 RTL=rtl BUILD=build MUTANT=1. Rows run side by side, up to --jobs at a time, longest first
 by the measured seconds per target in --durations. Every target must pass on the unmutated
 sources, either in the make test run whose results file (--test-results) carries the hash of
@@ -26,12 +27,13 @@ Only killed counts as killed. A surviving row with a reason in its waiver column
 equivalent when dv/mutants/proofs/ holds a proof for it and its waiver does not say "by
 argument" (make mutant-proofs runs the proofs, this script does not), and waived by argument
 otherwise. At most two rows of mutants.tsv may be waived by argument. A surviving row without
-a waiver is a known survivor when it is listed in the known-survivors file. The run exits nonzero when
-any other row is left: an unlisted survivor, a build error, a time-out, a stale row or a
-failing baseline.
+a waiver is a known survivor when it is listed in the known-survivors file. The run exits
+nonzero when any other row is left: an unlisted survivor, a build error, a time-out, a stale
+row or a failing baseline.
 """
 
 import argparse
+import collections
 import concurrent.futures
 import fnmatch
 import glob
@@ -68,7 +70,7 @@ def proofs_of(row_id):
     return sorted(os.path.relpath(path, REPO) for path in found)
 
 
-def read_table(path, name=None):
+def read_table(path):
     rows = []
     for number, text in enumerate(open(path).read().split("\n"), 1):
         if not text.strip() or text.startswith("#") or text.startswith("id\t"):
@@ -78,7 +80,7 @@ def read_table(path, name=None):
             sys.exit(f"run_mutants: {path}:{number}: a row needs at least 7 columns")
         row = dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields))))
         row["targets"] = row["target"].split()
-        row["table"] = name or os.path.basename(path)
+        row["table"] = os.path.basename(path)
         if not row["targets"]:
             sys.exit(f"run_mutants: {path}:{number}: the row names no target")
         rows.append(row)
@@ -545,8 +547,8 @@ def main():
     run_start = time.monotonic()
 
     tables = args.table or ["dv/mutants/mutants.tsv"]
-    rows = [row for table in tables for row in read_table(table, os.path.basename(table))]
-    doubled = sorted({row["id"] for row in rows if [r["id"] for r in rows].count(row["id"]) > 1})
+    rows = [row for table in tables for row in read_table(table)]
+    doubled = sorted(i for i, n in collections.Counter(row["id"] for row in rows).items() if n > 1)
     if doubled:
         sys.exit(f"run_mutants: rows {' '.join(doubled)} are in more than one table")
     only = top_tests({t for row in rows for t in row["targets"]})
@@ -650,7 +652,7 @@ def main():
         print(f"mutants: durations written to {args.record}")
 
     known = read_known(args.known)
-    tables = [os.path.basename(table) for table in tables]
+    table_names = [os.path.basename(table) for table in tables]
     table_of = {out.row["id"]: out.row["table"] for out in outcomes}
     outcomes.sort(key=lambda out: out.row["id"])
     print()
@@ -710,12 +712,12 @@ def main():
     print(f"mutants: {time.monotonic() - run_start:.0f} s wall clock, cpu "
           f"{usage.ru_utime + usage.ru_stime:.0f} s, largest process "
           f"{usage.ru_maxrss / 1024:.0f} MB")
-    for table in [None] + (tables if len(tables) > 1 else []):
+    for table in [None] + (table_names if len(table_names) > 1 else []):
         def count(name):
             return sum(1 for i in groups[name] if table is None or table_of[i] == table)
-        ids = [out for out in outcomes if table is None or out.row["table"] == table]
+        rows_in = sum(1 for out in outcomes if table is None or out.row["table"] == table)
         survived = count("known") + count("survived")
-        print(f"mutants: {len(ids)} rows{'' if table is None else ' of ' + table}: "
+        print(f"mutants: {rows_in} rows{'' if table is None else ' of ' + table}: "
               f"{count('killed')} killed, {count('proved')} proved equivalent, "
               f"{count('argued')} waived by argument, {survived} survived ({count('known')} "
               f"known), {count('build-error')} build errors, {count('other')} other "
