@@ -177,7 +177,7 @@ synth:
 # PNR_UNITS runs in turn. Reports go to $(BUILD)/pnr/<unit>/pnr_report.txt.
 PNR_UNITS ?= bmb_regs bmb_peak bmb_fine bmb_seq bmb_result bmb_ingress bmb_accum_bank
 UNIT      ?=
-NUM_CORES ?= 2
+NUM_CORES ?= $(NPROC)
 
 .PHONY: pnr
 pnr:
