@@ -47,8 +47,9 @@ the final database with both corners, the flow's final SDC and the extracted par
 * a signal net with two or more pins has no wire
 * the last detailed routing iteration leaves a violation (its count in the log must agree
   with the DRC report)
-* the worst setup or hold slack is negative at either corner, reset recovery and removal
-  included
+* the worst setup or hold slack is negative at either corner, by any amount, reset
+  recovery and removal included (the totals are written to six decimals of a ps, and a
+  slack printed as -0.0 counts as negative)
 * ``check_setup`` finds an unclocked register, an unconstrained endpoint or a loop
 * an input other than ``clk_i`` or an output lacks a minimum or a maximum delay in the SDC
   written back by OpenROAD

@@ -6,7 +6,8 @@ import re
 import sys
 from pathlib import Path
 
-from sta_parse import NUMBER, ReportError, check_worst, parse_clock, parse_summary, read_text
+from sta_parse import (NUMBER, ReportError, check_worst, negative, parse_clock, parse_summary,
+                       read_text)
 
 CORNERS = {
     "WC": "slow, SS 0.63 V 100 C",
@@ -137,7 +138,7 @@ def main():
                 paths = parse_summary(args.sta / f"{name}_summary.txt")
                 read_text(args.sta / f"{name}_worst5.txt")
                 check_worst(paths, worst, name)
-                failing = sum(1 for _, _, slack in paths if slack < 0)
+                failing = sum(1 for _, _, slack in paths if negative(slack))
                 timing[corner, check] = (worst, tns, failing, len(paths), paths)
     except ReportError as error:
         print(f"pnr {args.unit}: report FAILED: {error}", file=sys.stderr)
@@ -152,8 +153,8 @@ def main():
     if drc:
         failures.append(f"{drc} routing violations")
     for (corner, check), (worst, _, failing, _, _) in timing.items():
-        if worst < 0:
-            failures.append(f"{check} slack {worst:.1f} ps at {corner}, {failing} endpoints")
+        if negative(worst):
+            failures.append(f"{check} slack {worst:.3f} ps at {corner}, {failing} endpoints")
 
     core_area = sizes["core"][0] * sizes["core"][1]
     placed_area = cells["logic"][1] + cells["macro"][1]

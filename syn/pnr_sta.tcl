@@ -37,12 +37,16 @@ report_clock_properties > $out/pnr_clock.txt
 foreach corner $corners {
   foreach {check delay} {setup max hold min} {
     set scene [sta::find_scene $corner]
+    # Totals in ps to six decimals, because a slack of -0.04 ps printed to one decimal reads
+    # as -0.0. printf keeps the sign of a negative value that rounds to zero.
+    set worst [sta::time_sta_ui [sta::worst_slack_scene $scene $delay]]
+    set tns [sta::time_sta_ui [sta::total_negative_slack_scene_cmd $scene $delay]]
     set file [open $out/pnr_${corner}_${check}_totals.txt w]
-    puts $file "worst [sta::format_time [sta::worst_slack_scene $scene $delay] 1]"
-    puts $file "tns [sta::format_time [sta::total_negative_slack_scene_cmd $scene $delay] 1]"
+    puts $file [format "worst %.6f" $worst]
+    puts $file [format "tns %.6f" $tns]
     close $file
     report_checks -scenes $corner -path_delay $delay -group_path_count 1000000 \
-      -endpoint_path_count 1 -format summary -digits 1 > $out/pnr_${corner}_${check}_summary.txt
+      -endpoint_path_count 1 -format summary -digits 3 > $out/pnr_${corner}_${check}_summary.txt
     report_checks -scenes $corner -path_delay $delay -group_path_count 5 \
       -endpoint_path_count 1 -fields {fanout capacitance slew} -digits 1 \
       > $out/pnr_${corner}_${check}_worst5.txt

@@ -1,6 +1,7 @@
 """Parsers of the OpenSTA and OpenROAD reports that synth_report.py and pnr_report.py share.
 Each raises ReportError on a missing report or a line it does not recognize."""
 
+import math
 import re
 
 NUMBER = r"-?\d+(?:\.\d+)?"
@@ -8,6 +9,11 @@ NUMBER = r"-?\d+(?:\.\d+)?"
 
 class ReportError(Exception):
     pass
+
+
+def negative(slack):
+    """True for a negative slack, including one printed as -0.0 after rounding."""
+    return slack < 0 or math.copysign(1.0, slack) < 0
 
 
 def read_text(path):
@@ -27,7 +33,7 @@ def parse_clock(path):
 def parse_summary(path):
     """report_checks -format summary: start point, end point and slack of every endpoint."""
     header = [r"Startpoint\s+Endpoint\s+Slack", r"-+"]
-    row = re.compile(r"(\S+) \(\S+\)\s+(\S+) \(\S+\)\s+(-?\d+\.\d)")
+    row = re.compile(r"(\S+) \(\S+\)\s+(\S+) \(\S+\)\s+(-?\d+\.\d+)")
     lines = [line.strip() for line in read_text(path).splitlines() if line.strip()]
     if len(lines) <= len(header):
         raise ReportError(f"{path.name}: no paths")

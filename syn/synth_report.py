@@ -6,7 +6,7 @@ import re
 import sys
 from pathlib import Path
 
-from sta_parse import ReportError, check_worst, parse_clock, parse_summary, read_text
+from sta_parse import ReportError, check_worst, negative, parse_clock, parse_summary, read_text
 
 # Instance of each unit in bmb_tcspc
 UNITS = {
@@ -235,7 +235,7 @@ def main():
         # The summary and the totals must agree, to a rounding step per failing endpoint
         check_worst(paths, wns)
         summary_tns = sum(slack for _, _, slack in paths if slack < 0)
-        failing = sum(1 for _, _, slack in paths if slack < 0)
+        failing = sum(1 for _, _, slack in paths if negative(slack))
         if abs(summary_tns - tns) > 0.05 * failing + 0.1:
             raise ReportError(f"total negative slack {tns} but the summary adds to {summary_tns}")
 
@@ -281,7 +281,8 @@ def main():
         f"  worst slack            {wns:10.1f} ps",
         f"  total negative slack   {tns:10.1f} ps",
         f"  failing endpoints      {failing:10d} of {len(paths)}",
-        "  result                 " + ("MET" if wns >= 0 else "VIOLATED: 450 MHz is not met"),
+        "  result                 "
+        + ("VIOLATED: 450 MHz is not met" if negative(wns) else "MET"),
         "",
         "Cells and area",
         f"  standard cells         {std_cells:10d}   {std_area:12.1f} um^2",
@@ -322,7 +323,7 @@ def main():
             lines.append(f"  {unit:<40} {0:>9} {'-':>8} {'-':>9} {'-':>10}")
             continue
         unit_tns = sum(slack for slack in slacks if slack < 0)
-        unit_failing = sum(1 for slack in slacks if slack < 0)
+        unit_failing = sum(1 for slack in slacks if negative(slack))
         lines.append(f"  {unit:<40} {len(slacks):>9} {unit_failing:>8} {min(slacks):>9.1f} "
                      f"{unit_tns:>10.1f}")
     lines.append("")
