@@ -45,6 +45,9 @@ the final database with both corners, the flow's final SDC and the extracted par
 * OpenROAD reports an error during the checks, or stops before the end
 * a report is missing or has a line that cannot be parsed
 * a signal net with two or more pins has no wire
+* the SPEF leaves out such a net or some of its loads (tie nets included, because they are
+  routed and extracted like any other net). A driver on a net with one pin, on a supply
+  net or with no net at all needs no parasitics and is only counted.
 * the last detailed routing iteration leaves a violation (its count in the log must agree
   with the DRC report)
 * the worst setup or hold slack is negative at either corner, by any amount, reset

@@ -47,6 +47,64 @@ def parse_route(path):
     return values["signal_nets"], values["unrouted"], names
 
 
+def parse_parasitics(report_path, class_path):
+    """Drivers that the SPEF leaves out, and partly annotated drivers, by the class of net.
+
+    report_parasitic_annotation lists each driver with one leading space, and under each
+    partly annotated driver its missing loads with two.
+    """
+    sections = {"unannotated": [], "partially unannotated": []}
+    counts = {}
+    section = None
+    for line in read_text(report_path).splitlines():
+        if not line.strip():
+            continue
+        match = re.fullmatch(r"Found (\d+) (unannotated|partially unannotated) drivers\.", line)
+        if match:
+            section = match.group(2)
+            if section in counts:
+                raise ReportError(f"{report_path.name}: '{line}' twice")
+            counts[section] = int(match.group(1))
+            continue
+        driver = re.fullmatch(r" (\S+)", line)
+        load = re.fullmatch(r"  (\S+)", line)
+        if section is None or not (driver or load):
+            raise ReportError(f"{report_path.name}: unparsed line '{line}'")
+        if driver:
+            sections[section].append(driver.group(1))
+        elif section != "partially unannotated" or not sections[section]:
+            raise ReportError(f"{report_path.name}: load without a driver '{line}'")
+    if set(counts) != set(sections):
+        raise ReportError(f"{report_path.name}: a driver count is missing")
+    for section, names in sections.items():
+        if len(names) != counts[section]:
+            raise ReportError(f"{report_path.name}: {counts[section]} {section} drivers counted, "
+                              f"{len(names)} listed")
+
+    classes = {}
+    for line in read_text(class_path).splitlines():
+        match = re.fullmatch(r"(needed|none|unresolved) (\S+) (\S+)", line)
+        if not match:
+            raise ReportError(f"{class_path.name}: unparsed line '{line}'")
+        classes[match.group(2)] = (match.group(1), match.group(3))
+    listed = sections["unannotated"] + sections["partially unannotated"]
+    if sorted(classes) != sorted(set(listed)):
+        raise ReportError(f"{class_path.name}: does not classify exactly the drivers of "
+                          f"{report_path.name}")
+
+    def drivers(section, wanted):
+        return [(name, classes[name][1]) for name in sections[section]
+                if classes[name][0] in wanted]
+
+    return {
+        "missing": drivers("unannotated", {"needed"}),
+        "partial": drivers("partially unannotated", {"needed", "none"}),
+        "unresolved": drivers("unannotated", {"unresolved"})
+        + drivers("partially unannotated", {"unresolved"}),
+        "exempt": drivers("unannotated", {"none"}),
+    }
+
+
 def parse_cells(path):
     cells = {}
     sizes = {}
@@ -125,6 +183,8 @@ def main():
         port_count, missing_delays = check_port_delays(args.sta / "pnr_ports.txt",
                                                        args.sta / "pnr_constraints.sdc")
         signal_nets, unrouted, unrouted_names = parse_route(args.sta / "pnr_route.txt")
+        parasitics = parse_parasitics(args.sta / "pnr_parasitics.txt",
+                                      args.sta / "pnr_annotation.txt")
         cells, sizes = parse_cells(args.sta / "pnr_cells.txt")
         drc = parse_drc(args.route_log, args.drc)
         wall = read_text(args.wall).strip()
@@ -152,6 +212,12 @@ def main():
         failures.append(f"{unrouted} unrouted nets")
     if drc:
         failures.append(f"{drc} routing violations")
+    if parasitics["missing"]:
+        failures.append(f"{len(parasitics['missing'])} signal nets without parasitics")
+    if parasitics["partial"]:
+        failures.append(f"{len(parasitics['partial'])} nets with loads missing from the SPEF")
+    if parasitics["unresolved"]:
+        failures.append(f"{len(parasitics['unresolved'])} unannotated drivers not in the database")
     for (corner, check), (worst, _, failing, _, _) in timing.items():
         if negative(worst):
             failures.append(f"{check} slack {worst:.3f} ps at {corner}, {failing} endpoints")
@@ -167,6 +233,14 @@ def main():
         f"  unrouted nets          {unrouted:10d}",
         *(f"    {name}" for name in unrouted_names),
         f"  routing violations     {drc:10d}",
+        "",
+        "Parasitics (SPEF against the routed nets)",
+        f"  nets without SPEF      {len(parasitics['missing']):10d}",
+        f"  nets missing loads     {len(parasitics['partial']):10d}",
+        f"  drivers not found      {len(parasitics['unresolved']):10d}",
+        *(f"    {kind} {driver} (net {net})" for kind in ("missing", "partial", "unresolved")
+          for driver, net in parasitics[kind][:20]),
+        f"  not needed             {len(parasitics['exempt']):10d}   (one pin, supply or no net)",
         "",
         "Timing with extracted parasitics and propagated clock",
         f"  {'corner':<8} {'check':<6} {'worst ps':>9} {'TNS ps':>12} {'failing':>8} "

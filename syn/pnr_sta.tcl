@@ -77,6 +77,49 @@ foreach name [lrange $unrouted 0 19] {
 }
 close $file
 
+# Parasitics. The SPEF must cover every net that the routing check counts as a signal net.
+# A driver that the SPEF leaves out is accepted only if its net has fewer than two pins, is
+# a supply net or is missing, and every other driver listed is a failure.
+report_parasitic_annotation -report_unannotated > $out/pnr_parasitics.txt
+
+proc driver_class {block name} {
+  set pin [sta::find_pin $name]
+  if {$pin ne "NULL" && ![$pin is_top_level_port]} {
+    set sta_net [$pin net]
+    if {$sta_net eq "NULL"} {
+      return [list none -]
+    }
+    set net [sta::sta_to_db_net $sta_net]
+  } else {
+    set bterm [$block findBTerm $name]
+    if {$bterm eq "NULL"} {
+      return [list unresolved -]
+    }
+    set net [$bterm getNet]
+    if {$net eq "NULL"} {
+      return [list none -]
+    }
+  }
+  if {[$net getSigType] in {POWER GROUND}
+      || [llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    return [list none [$net getName]]
+  }
+  return [list needed [$net getName]]
+}
+
+set file [open $out/pnr_parasitics.txt]
+set lines [split [read $file] "\n"]
+close $file
+set file [open $out/pnr_annotation.txt w]
+foreach line $lines {
+  # Drivers are indented by one space, the loads of a partly annotated driver by two
+  if {[regexp {^ (\S+)$} $line -> name]} {
+    lassign [driver_class $block $name] class net
+    puts $file "$class $name $net"
+  }
+}
+close $file
+
 # Cells and area. Fillers, decaps and taps have only supply pins and count separately.
 set dbu [expr {double([$block getDbUnitsPerMicron])}]
 array set count {logic 0 macro 0 physical 0}
