@@ -56,6 +56,13 @@ the final database with both corners, the flow's final SDC and the extracted par
 * ``check_setup`` finds an unclocked register, an unconstrained endpoint or a loop
 * an input other than ``clk_i`` or an output lacks a minimum or a maximum delay in the SDC
   written back by OpenROAD
+* that SDC or the clock report gives ``clk_i`` a period other than ``clk_period`` of
+  ``syn/bmb_tcspc.sdc``, or the SDC holds a command other than ``current_design``,
+  ``create_clock`` (``clk_i`` only, default waveform), ``set_propagated_clock``,
+  ``set_input_delay``, ``set_output_delay``, ``set_load`` and ``set_driving_cell``. A timing
+  exception, a clock uncertainty or latency, a derate or any command not on this list
+  therefore fails. The one exception in the project SDC, the false path from ``rst_ni``,
+  is set only for the top ``bmb_tcspc``, which is not laid out.
 
 A negative slack therefore fails ``make pnr``, while it only shows as ``VIOLATED`` in
 ``make synth``.

@@ -65,9 +65,10 @@ if grep -nE '^(Error|\[ERROR)' "$out/sta/sta.log"; then
   fail "OpenROAD reported the errors above"
 fi
 
-# Summary, which fails on unrouted nets, routing violations, negative slack or a missing
-# section
+# Summary, which fails on unrouted nets, routing violations, negative slack, missing
+# parasitics, an SDC that is not the project's, or a missing section
 python3 "$here/pnr_report.py" --unit "$unit" --sta "$out/sta" --route-log "$logs/5_2_route.log" \
-  --drc "$reports/5_route_drc.rpt" --wall "$out/wall_seconds" --out "$out/pnr_report.txt" \
+  --drc "$reports/5_route_drc.rpt" --wall "$out/wall_seconds" --project-sdc "$here/bmb_tcspc.sdc" \
+  --out "$out/pnr_report.txt" \
   || fail "report $out/pnr_report.txt"
 echo "pnr $unit: clean, report $out/pnr_report.txt"

@@ -7,13 +7,30 @@ import sys
 from pathlib import Path
 
 from sta_parse import (NUMBER, ReportError, check_worst, negative, parse_clock, parse_summary,
-                       read_text)
+                       project_period, read_text)
 
 CORNERS = {
     "WC": "slow, SS 0.63 V 100 C",
     "BC": "fast, FF 0.77 V 25 C",
 }
 CHECKS = ("setup", "hold")
+
+# Every command that may appear in the SDC written back for a unit, in the form write_sdc
+# gives it. Anything else fails, timing exceptions, clock uncertainty and latency included,
+# because the project SDC sets none of them for a unit.
+PORT = r"\[get_ports \{\S+\}\]"
+SDC_COMMANDS = {
+    "current_design": r"current_design \S+",
+    "create_clock": rf"create_clock -name clk_i -period ({NUMBER}) \[get_ports \{{clk_i\}}\]",
+    "set_propagated_clock": r"set_propagated_clock \[get_clocks \{clk_i\}\]",
+    "set_input_delay": rf"set_input_delay {NUMBER} -clock \[get_clocks \{{clk_i\}}\]"
+                       rf"( -rise| -fall)? -(min|max) -add_delay {PORT}",
+    "set_output_delay": rf"set_output_delay {NUMBER} -clock \[get_clocks \{{clk_i\}}\]"
+                        rf"( -rise| -fall)? -(min|max) -add_delay {PORT}",
+    "set_load": rf"set_load -pin_load {NUMBER} {PORT}",
+    "set_driving_cell": rf"set_driving_cell -lib_cell \S+ -pin \{{\S+\}}"
+                        rf"( -input_transition_(rise|fall) {NUMBER})* {PORT}",
+}
 
 
 def parse_totals(path):
@@ -166,6 +183,31 @@ def check_port_delays(ports_path, sdc_path):
     return len(ports), missing
 
 
+def check_constraints(sdc_path, period):
+    """Commands of the written SDC outside SDC_COMMANDS, and a clock other than the project's."""
+    findings = []
+    clocks = []
+    text = read_text(sdc_path).replace("\\\n", " ")
+    for line in text.splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        command = line.split()[0]
+        if command not in SDC_COMMANDS:
+            findings.append(f"{command} not allowed: {line}")
+            continue
+        match = re.fullmatch(SDC_COMMANDS[command], line)
+        if not match:
+            findings.append(f"unexpected form of {command}: {line}")
+        elif command == "create_clock":
+            clocks.append(float(match.group(1)))
+    if len(clocks) != 1:
+        findings.append(f"clk_i created {len(clocks)} times in the allowed form, not once")
+    elif abs(clocks[0] - period) > 0.001:
+        findings.append(f"clk_i period {clocks[0]:g} ps, the project SDC sets {period:g} ps")
+    return findings
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--unit", required=True)
@@ -173,6 +215,8 @@ def main():
     parser.add_argument("--route-log", required=True, type=Path, help="detailed routing log")
     parser.add_argument("--drc", required=True, type=Path, help="detailed routing DRC report")
     parser.add_argument("--wall", required=True, type=Path, help="file with the flow's seconds")
+    parser.add_argument("--project-sdc", required=True, type=Path,
+                        help="the project SDC, for the period of clk_i")
     parser.add_argument("--out", required=True, type=Path)
     args = parser.parse_args()
 
@@ -180,6 +224,11 @@ def main():
     try:
         check_text = read_text(args.sta / "pnr_check.txt").strip()
         period = parse_clock(args.sta / "pnr_clock.txt")
+        project = project_period(args.project_sdc)
+        sdc_findings = check_constraints(args.sta / "pnr_constraints.sdc", project)
+        if abs(period - project) > 0.005:
+            sdc_findings.append(f"pnr_clock.txt: clk_i period {period:g} ps, the project SDC "
+                                f"sets {project:g} ps")
         port_count, missing_delays = check_port_delays(args.sta / "pnr_ports.txt",
                                                        args.sta / "pnr_constraints.sdc")
         signal_nets, unrouted, unrouted_names = parse_route(args.sta / "pnr_route.txt")
@@ -208,6 +257,8 @@ def main():
         failures.append("check_setup has findings")
     if missing_delays:
         failures.append(f"{len(missing_delays)} port delays missing")
+    if sdc_findings:
+        failures.append(f"{len(sdc_findings)} SDC findings")
     if unrouted:
         failures.append(f"{unrouted} unrouted nets")
     if drc:
@@ -263,6 +314,8 @@ def main():
         f"Ports with minimum and maximum delays: {port_count - 1 - len(missing_delays)} of "
         f"{port_count - 1} (clk_i excluded)",
         *(f"  missing {item}" for item in missing_delays[:20]),
+        f"SDC against the project's: {len(sdc_findings)} findings",
+        *(f"  {item}" for item in sdc_findings[:20]),
         f"Flow wall time: {seconds // 3600} h {seconds % 3600 // 60:02d} min",
         "",
         "Worst paths",

@@ -30,6 +30,17 @@ def parse_clock(path):
     return float(match.group(1))
 
 
+def project_period(path):
+    """Period of clk_i as the project SDC sets it, through its variable clk_period."""
+    text = read_text(path)
+    values = re.findall(r"^set clk_period (\d+(?:\.\d+)?)$", text, re.MULTILINE)
+    clocks = re.findall(r"^\s*create_clock\b.*$", text, re.MULTILINE)
+    if len(values) != 1 or clocks != ["create_clock -name clk_i -period $clk_period "
+                                      "[get_ports clk_i]"]:
+        raise ReportError(f"{path.name}: clk_i is not created once from one clk_period")
+    return float(values[0])
+
+
 def parse_summary(path):
     """report_checks -format summary: start point, end point and slack of every endpoint."""
     header = [r"Startpoint\s+Endpoint\s+Slack", r"-+"]
