@@ -181,8 +181,10 @@ NUM_CORES ?= 2
 
 .PHONY: pnr
 pnr:
-	@failed=""; \
-	for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	@units="$(strip $(or $(UNIT),$(PNR_UNITS)))"; \
+	if [ -z "$$units" ]; then echo "pnr: FAILED: no unit to lay out"; exit 1; fi; \
+	failed=""; \
+	for unit in $$units; do \
 	  NUM_CORES=$(NUM_CORES) syn/pnr.sh $(RTL) $(BUILD)/pnr/$$unit $$unit || failed="$$failed $$unit"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr: FAILED:$$failed"; exit 1; fi; \

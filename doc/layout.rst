@@ -41,6 +41,7 @@ OpenROAD) and ``syn/pnr_report.py`` (the summary). After the flow, ``syn/pnr_sta
 the final database with both corners, the flow's final SDC and the extracted parasitics, and
 ``syn/pnr_report.py`` reads what it wrote. The target fails on any of these:
 
+* there is no unit to lay out (``UNIT`` and ``PNR_UNITS`` both empty)
 * the flow stops with an error, or a file it must leave is missing
 * OpenROAD reports an error during the checks, or stops before the end
 * a report is missing or has a line that cannot be parsed
