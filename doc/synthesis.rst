@@ -54,9 +54,10 @@ optimized across the kept boundaries, its totals differ slightly from the flat r
 report prints both. The two runs take two cores.
 
 The target fails when the flow fails, when OpenSTA reports an error or a warning or stops
-early, and when a report section is missing or has a line that cannot be parsed. The cells
-by unit must account for every cell of the hierarchical run, every unit and each of the
-eight banks must have cells, and both runs must hold the same macros. Negative slack does
+early, when a report section is missing or has a line that cannot be parsed, and when the
+period of ``clk_i`` in the clock report is not ``clk_period`` of ``syn/bmb_tcspc.sdc``.
+The cells by unit must account for every cell of the hierarchical run, every unit and each
+of the eight banks must have cells, and both runs must hold the same macros. Negative slack does
 not fail it. The report then says ``VIOLATED`` and lists the failing paths, so a
 timing miss is a result to read and not a broken build.
 

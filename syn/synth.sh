@@ -89,5 +89,6 @@ fi
 # Summary
 python3 "$here/synth_report.py" --stat "$reports/synth_stat.txt" \
   --unit-stat "$reports_hier/synth_stat.txt" --sta "$out/sta" "${macro_args[@]}" \
-  --build "$build" --out "$out/synth_report.txt" || fail "report"
+  --build "$build" --project-sdc "$here/bmb_tcspc.sdc" --out "$out/synth_report.txt" \
+  || fail "report"
 echo "synth: report $out/synth_report.txt"

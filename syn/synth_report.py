@@ -6,7 +6,8 @@ import re
 import sys
 from pathlib import Path
 
-from sta_parse import ReportError, check_worst, negative, parse_clock, parse_summary, read_text
+from sta_parse import (ReportError, check_worst, negative, parse_clock, parse_summary,
+                       project_period, read_text)
 
 # Instance of each unit in bmb_tcspc
 UNITS = {
@@ -210,6 +211,8 @@ def main():
     parser.add_argument("--macro-area", action="append", default=[],
                         help="NAME=AREA of an SRAM macro, from its Liberty file")
     parser.add_argument("--build", default="default", help="build name for the title")
+    parser.add_argument("--project-sdc", required=True, type=Path,
+                        help="the project SDC, for the period of clk_i")
     parser.add_argument("--out", required=True, type=Path)
     args = parser.parse_args()
 
@@ -220,6 +223,10 @@ def main():
             macro_area[name] = float(value)
         check_text = read_text(args.sta / "sta_check.txt").strip()
         period = parse_clock(args.sta / "sta_clock.txt")
+        project = project_period(args.project_sdc)
+        if abs(period - project) > 0.005:
+            raise ReportError(f"sta_clock.txt: clk_i period {period:g} ps, the project SDC sets "
+                              f"{project:g} ps")
         wns = parse_single_value(args.sta / "sta_wns.txt", "worst slack max")
         tns = parse_single_value(args.sta / "sta_tns.txt", "tns max")
         paths = parse_summary(args.sta / "sta_summary.txt")
