@@ -41,17 +41,29 @@ OpenROAD) and ``syn/pnr_report.py`` (the summary). After the flow, ``syn/pnr_sta
 the final database with both corners, the flow's final SDC and the extracted parasitics, and
 ``syn/pnr_report.py`` reads what it wrote. The target fails on any of these:
 
+* there is no unit to lay out (``UNIT`` and ``PNR_UNITS`` both empty)
 * the flow stops with an error, or a file it must leave is missing
 * OpenROAD reports an error during the checks, or stops before the end
 * a report is missing or has a line that cannot be parsed
 * a signal net with two or more pins has no wire
+* the SPEF leaves out such a net or some of its loads (tie nets included, because they are
+  routed and extracted like any other net). A driver on a net with one pin, on a supply
+  net or with no net at all needs no parasitics and is only counted.
 * the last detailed routing iteration leaves a violation (its count in the log must agree
   with the DRC report)
-* the worst setup or hold slack is negative at either corner, reset recovery and removal
-  included
+* the worst setup or hold slack is negative at either corner, by any amount, reset
+  recovery and removal included (the totals are written to six decimals of a ps, and a
+  slack printed as -0.0 counts as negative)
 * ``check_setup`` finds an unclocked register, an unconstrained endpoint or a loop
 * an input other than ``clk_i`` or an output lacks a minimum or a maximum delay in the SDC
   written back by OpenROAD
+* that SDC or the clock report gives ``clk_i`` a period other than ``clk_period`` of
+  ``syn/bmb_tcspc.sdc``, or the SDC holds a command other than ``current_design``,
+  ``create_clock`` (``clk_i`` only, default waveform), ``set_propagated_clock``,
+  ``set_input_delay``, ``set_output_delay``, ``set_load`` and ``set_driving_cell``. A timing
+  exception, a clock uncertainty or latency, a derate or any command not on this list
+  therefore fails. The one exception in the project SDC, the false path from ``rst_ni``,
+  is set only for the top ``bmb_tcspc``, which is not laid out.
 
 A negative slack therefore fails ``make pnr``, while it only shows as ``VIOLATED`` in
 ``make synth``.

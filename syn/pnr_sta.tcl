@@ -37,12 +37,16 @@ report_clock_properties > $out/pnr_clock.txt
 foreach corner $corners {
   foreach {check delay} {setup max hold min} {
     set scene [sta::find_scene $corner]
+    # Totals in ps to six decimals, because a slack of -0.04 ps printed to one decimal reads
+    # as -0.0. printf keeps the sign of a negative value that rounds to zero.
+    set worst [sta::time_sta_ui [sta::worst_slack_scene $scene $delay]]
+    set tns [sta::time_sta_ui [sta::total_negative_slack_scene_cmd $scene $delay]]
     set file [open $out/pnr_${corner}_${check}_totals.txt w]
-    puts $file "worst [sta::format_time [sta::worst_slack_scene $scene $delay] 1]"
-    puts $file "tns [sta::format_time [sta::total_negative_slack_scene_cmd $scene $delay] 1]"
+    puts $file [format "worst %.6f" $worst]
+    puts $file [format "tns %.6f" $tns]
     close $file
     report_checks -scenes $corner -path_delay $delay -group_path_count 1000000 \
-      -endpoint_path_count 1 -format summary -digits 1 > $out/pnr_${corner}_${check}_summary.txt
+      -endpoint_path_count 1 -format summary -digits 3 > $out/pnr_${corner}_${check}_summary.txt
     report_checks -scenes $corner -path_delay $delay -group_path_count 5 \
       -endpoint_path_count 1 -fields {fanout capacitance slew} -digits 1 \
       > $out/pnr_${corner}_${check}_worst5.txt
@@ -70,6 +74,49 @@ puts $file "signal_nets $signal_nets"
 puts $file "unrouted [llength $unrouted]"
 foreach name [lrange $unrouted 0 19] {
   puts $file "unrouted_net $name"
+}
+close $file
+
+# Parasitics. The SPEF must cover every net that the routing check counts as a signal net.
+# A driver that the SPEF leaves out is accepted only if its net has fewer than two pins, is
+# a supply net or is missing, and every other driver listed is a failure.
+report_parasitic_annotation -report_unannotated > $out/pnr_parasitics.txt
+
+proc driver_class {block name} {
+  set pin [sta::find_pin $name]
+  if {$pin ne "NULL" && ![$pin is_top_level_port]} {
+    set sta_net [$pin net]
+    if {$sta_net eq "NULL"} {
+      return [list none -]
+    }
+    set net [sta::sta_to_db_net $sta_net]
+  } else {
+    set bterm [$block findBTerm $name]
+    if {$bterm eq "NULL"} {
+      return [list unresolved -]
+    }
+    set net [$bterm getNet]
+    if {$net eq "NULL"} {
+      return [list none -]
+    }
+  }
+  if {[$net getSigType] in {POWER GROUND}
+      || [llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    return [list none [$net getName]]
+  }
+  return [list needed [$net getName]]
+}
+
+set file [open $out/pnr_parasitics.txt]
+set lines [split [read $file] "\n"]
+close $file
+set file [open $out/pnr_annotation.txt w]
+foreach line $lines {
+  # Drivers are indented by one space, the loads of a partly annotated driver by two
+  if {[regexp {^ (\S+)$} $line -> name]} {
+    lassign [driver_class $block $name] class net
+    puts $file "$class $name $net"
+  }
 }
 close $file
 

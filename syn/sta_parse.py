@@ -1,6 +1,7 @@
 """Parsers of the OpenSTA and OpenROAD reports that synth_report.py and pnr_report.py share.
 Each raises ReportError on a missing report or a line it does not recognize."""
 
+import math
 import re
 
 NUMBER = r"-?\d+(?:\.\d+)?"
@@ -8,6 +9,11 @@ NUMBER = r"-?\d+(?:\.\d+)?"
 
 class ReportError(Exception):
     pass
+
+
+def negative(slack):
+    """True for a negative slack, including one printed as -0.0 after rounding."""
+    return slack < 0 or math.copysign(1.0, slack) < 0
 
 
 def read_text(path):
@@ -24,10 +30,21 @@ def parse_clock(path):
     return float(match.group(1))
 
 
+def project_period(path):
+    """Period of clk_i as the project SDC sets it, through its variable clk_period."""
+    text = read_text(path)
+    values = re.findall(r"^set clk_period (\d+(?:\.\d+)?)$", text, re.MULTILINE)
+    clocks = re.findall(r"^\s*create_clock\b.*$", text, re.MULTILINE)
+    if len(values) != 1 or clocks != ["create_clock -name clk_i -period $clk_period "
+                                      "[get_ports clk_i]"]:
+        raise ReportError(f"{path.name}: clk_i is not created once from one clk_period")
+    return float(values[0])
+
+
 def parse_summary(path):
     """report_checks -format summary: start point, end point and slack of every endpoint."""
     header = [r"Startpoint\s+Endpoint\s+Slack", r"-+"]
-    row = re.compile(r"(\S+) \(\S+\)\s+(\S+) \(\S+\)\s+(-?\d+\.\d)")
+    row = re.compile(r"(\S+) \(\S+\)\s+(\S+) \(\S+\)\s+(-?\d+\.\d+)")
     lines = [line.strip() for line in read_text(path).splitlines() if line.strip()]
     if len(lines) <= len(header):
         raise ReportError(f"{path.name}: no paths")

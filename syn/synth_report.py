@@ -6,7 +6,8 @@ import re
 import sys
 from pathlib import Path
 
-from sta_parse import ReportError, check_worst, parse_clock, parse_summary, read_text
+from sta_parse import (ReportError, check_worst, negative, parse_clock, parse_summary,
+                       project_period, read_text)
 
 # Instance of each unit in bmb_tcspc
 UNITS = {
@@ -210,6 +211,8 @@ def main():
     parser.add_argument("--macro-area", action="append", default=[],
                         help="NAME=AREA of an SRAM macro, from its Liberty file")
     parser.add_argument("--build", default="default", help="build name for the title")
+    parser.add_argument("--project-sdc", required=True, type=Path,
+                        help="the project SDC, for the period of clk_i")
     parser.add_argument("--out", required=True, type=Path)
     args = parser.parse_args()
 
@@ -220,6 +223,10 @@ def main():
             macro_area[name] = float(value)
         check_text = read_text(args.sta / "sta_check.txt").strip()
         period = parse_clock(args.sta / "sta_clock.txt")
+        project = project_period(args.project_sdc)
+        if abs(period - project) > 0.005:
+            raise ReportError(f"sta_clock.txt: clk_i period {period:g} ps, the project SDC sets "
+                              f"{project:g} ps")
         wns = parse_single_value(args.sta / "sta_wns.txt", "worst slack max")
         tns = parse_single_value(args.sta / "sta_tns.txt", "tns max")
         paths = parse_summary(args.sta / "sta_summary.txt")
@@ -235,7 +242,7 @@ def main():
         # The summary and the totals must agree, to a rounding step per failing endpoint
         check_worst(paths, wns)
         summary_tns = sum(slack for _, _, slack in paths if slack < 0)
-        failing = sum(1 for _, _, slack in paths if slack < 0)
+        failing = sum(1 for _, _, slack in paths if negative(slack))
         if abs(summary_tns - tns) > 0.05 * failing + 0.1:
             raise ReportError(f"total negative slack {tns} but the summary adds to {summary_tns}")
 
@@ -281,7 +288,8 @@ def main():
         f"  worst slack            {wns:10.1f} ps",
         f"  total negative slack   {tns:10.1f} ps",
         f"  failing endpoints      {failing:10d} of {len(paths)}",
-        "  result                 " + ("MET" if wns >= 0 else "VIOLATED: 450 MHz is not met"),
+        "  result                 "
+        + ("VIOLATED: 450 MHz is not met" if negative(wns) else "MET"),
         "",
         "Cells and area",
         f"  standard cells         {std_cells:10d}   {std_area:12.1f} um^2",
@@ -322,7 +330,7 @@ def main():
             lines.append(f"  {unit:<40} {0:>9} {'-':>8} {'-':>9} {'-':>10}")
             continue
         unit_tns = sum(slack for slack in slacks if slack < 0)
-        unit_failing = sum(1 for slack in slacks if slack < 0)
+        unit_failing = sum(1 for slack in slacks if negative(slack))
         lines.append(f"  {unit:<40} {len(slacks):>9} {unit_failing:>8} {min(slacks):>9.1f} "
                      f"{unit_tns:>10.1f}")
     lines.append("")
