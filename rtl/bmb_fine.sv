@@ -134,7 +134,18 @@ module bmb_fine
 
   assign deadline = deadline_i && active_q && !dead_q;
 
-  assign frame_marked = frame_swept(frame_q, ts_sweep_i, timestamp_i);
+  logic frame_aged;
+
+  bmb_ts_age u_frame_age (
+      .now_i (timestamp_i),
+      .then_i(frame_q.timestamp),
+      .aged_o(frame_aged)
+  );
+
+  always_comb begin
+    frame_marked       = frame_q;
+    frame_marked.stale = frame_q.stale || (ts_sweep_i && frame_aged);
+  end
 
   assign stale_start = frame_i.stale || (ts_sweep_i && ts_aged(timestamp_i, frame_i.timestamp));
 

@@ -24,6 +24,7 @@ bmb_peak_finish.sv
 bmb_peak.sv
 bmb_fine_mul.sv
 bmb_fine_engine.sv
+bmb_ts_age.sv
 bmb_fine.sv
 bmb_seq_timestamp.sv
 bmb_seq_tracker.sv
