@@ -52,34 +52,25 @@ def register_of(pin):
 
 
 def parse_stat(path):
-    """Yosys stat -liberty: the cell total, the count of each cell type and the chip area."""
-    number = r"\d+(?:\.\d+)?(?:[eE][-+]?\d+)?"
-    total = None
+    """Yosys stat -liberty of the flat run: the count of each cell type and the chip area.
+
+    The flat run keeps the modules marked keep_hierarchy (bmb_ts_age), so the file can hold
+    several module sections. Their cells and areas are added to those of bmb_tcspc.
+    """
+    modules = parse_unit_stat(path, single=True)
+    if "bmb_tcspc" not in modules:
+        raise ReportError(f"{path.name}: no section of bmb_tcspc")
     cells = {}
-    area = None
-    lines = read_text(path).splitlines()
-    for index, line in enumerate(lines):
-        match = re.fullmatch(rf"\s+(\d+)\s+{number}\s+cells", line)
-        if match:
-            total = int(match.group(1))
-            for cell_line in lines[index + 1:]:
-                cell = re.fullmatch(rf"\s+(\d+)\s+{number}\s+(\S+)", cell_line)
-                if not cell:
-                    break
-                cells[cell.group(2)] = int(cell.group(1))
-        match = re.search(rf"Chip area for module '\\?bmb_tcspc':\s+({number})", line)
-        if match:
-            area = float(match.group(1))
-    if total is None or not cells:
+    for module in modules.values():
+        for cell, count in module["cells"].items():
+            cells[cell] = cells.get(cell, 0) + count
+    if not cells:
         raise ReportError(f"{path.name}: no cell table")
-    if sum(cells.values()) != total:
-        raise ReportError(f"{path.name}: cell types add up to {sum(cells.values())}, not {total}")
-    if area is None:
-        raise ReportError(f"{path.name}: no chip area of bmb_tcspc")
+    area = sum(module["area"] for module in modules.values())
     return cells, area
 
 
-def parse_unit_stat(path):
+def parse_unit_stat(path, single=False):
     """Yosys stat -liberty of the hierarchical run: local cells and area of every module.
 
     slang names each elaborated module after its one instance (bmb_accum$bmb_tcspc.u_accum),
@@ -146,6 +137,9 @@ def parse_unit_stat(path):
             module["area"] = float(match.group(2))
     if not modules:
         raise ReportError(f"{path.name}: no module sections")
+    if hierarchy_total is None and single and len(modules) == 1:
+        # One module and no hierarchy section, as Yosys prints a netlist without submodules
+        hierarchy_total = next(iter(modules.values()))["total"]
     if hierarchy_total is None:
         raise ReportError(f"{path.name}: no cell total in the design hierarchy")
     for name, module in modules.items():
