@@ -73,8 +73,12 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # The clock pin is placed first, with room on either side (syn/pnr_pins.tcl)
 export PRE_IO_PLACEMENT_TCL = $(BMB_SYN_DIR)/pnr_pins.tcl
 
-# Detailed routing stops with DRT-9419 when global routing repairs a clock that is far
-# missed, so that repair is skipped
-export SKIP_INCREMENTAL_REPAIR = 1
+# Timing is repaired again after global routing, as the flow does by default. For the bank,
+# hold repair there aims 40 ps above zero (syn/pnr_grt.tcl), because the clock reaches its
+# macros about 20 ps later after detailed routing than global routing estimates, and the
+# input ports into the macros' write data would lose that much hold slack.
+BMB_GRT_HOLD_MARGIN_bmb_accum_bank = 40
+export BMB_GRT_HOLD_MARGIN  = $(BMB_GRT_HOLD_MARGIN_$(BMB_UNIT))
+export PRE_GLOBAL_ROUTE_TCL = $(BMB_SYN_DIR)/pnr_grt.tcl
 
 endif
