@@ -66,6 +66,14 @@ export CORE_UTILIZATION ?= $(or $(BMB_UTILIZATION_$(BMB_UNIT)),40)
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 
+# The macro placer pulls macros to the die edge by default. The result store's three table
+# macros then sat in a column along the edge, in front of the densest pins, and global
+# routing overflowed there (GRT-0116), so its macros are placed without that pull.
+BMB_RTLMP_BOUNDARY_WT_bmb_result = 0
+ifneq ($(BMB_RTLMP_BOUNDARY_WT_$(BMB_UNIT)),)
+export RTLMP_BOUNDARY_WT = $(BMB_RTLMP_BOUNDARY_WT_$(BMB_UNIT))
+endif
+
 # A unit has thousands of ports (bmb_regs has 4,541), more than the die edge holds at the
 # default spacing of two tracks, so pins may sit on every track
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
