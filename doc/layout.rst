@@ -13,8 +13,8 @@ Running it
 ----------
 
 ``make pnr UNIT=bmb_regs`` lays out one unit. ``make pnr`` lays out every unit of
-``PNR_UNITS`` in turn and fails if any of them fails. The flow runs with ``NUM_CORES=2``
-unless told otherwise. It needs ``FLOW_HOME`` as for ``make synth``, and ``yosys``,
+``PNR_UNITS`` in turn and fails if any of them fails. The flow runs with as many cores as
+``nproc`` reports unless ``NUM_CORES`` says otherwise. It needs ``FLOW_HOME`` as for ``make synth``, and ``yosys``,
 ``openroad``, ``klayout`` and ``python3`` on the path. Every run starts from scratch in
 ``$(BUILD)/pnr/<unit>``.
 
@@ -183,6 +183,12 @@ adds the following through ``BMB_LAYOUT=1`` in ``syn/config.mk``.
    * - ``MACRO_PLACE_HALO``
      - 2 2
      - In µm, for the units with SRAM macros
+   * - ``RTLMP_BOUNDARY_WT``
+     - 0 for ``bmb_result``
+     - The macro placer pulls macros to the die edge by default. The result store's three
+       table macros then stood in a column along one edge, in front of thousands of pins
+       on every track, and global routing ended with 35 overflows there (GRT-0116). Without
+       the pull the same unit routes.
    * - ``PLACE_PINS_ARGS``
      - ``-min_distance 1 -min_distance_in_tracks``
      - Pins on every track (see above)
@@ -191,307 +197,107 @@ adds the following through ``BMB_LAYOUT=1`` in ``syn/config.mk``.
      - Places ``clk_i`` in the middle of the bottom edge before the other pins and keeps
        them 0.5 µm away on either side. With a neighbour on the next track, detailed
        routing left an M5 spacing violation between the clock pin and that neighbour.
-   * - ``SKIP_INCREMENTAL_REPAIR``
-     - 1
-     - Detailed routing stops with DRT-9419 after global routing has repaired a clock that
-       is missed by far, so that repair is skipped. Timing is repaired after placement and
-       after clock tree synthesis.
+   * - ``PRE_GLOBAL_ROUTE_TCL``
+     - ``syn/pnr_grt.tcl``
+     - Timing is repaired after placement, after clock tree synthesis and again after
+       global routing, as the flow does by default. The script sets the hold margin of the
+       repair after global routing from ``BMB_GRT_HOLD_MARGIN_<unit>``, 40 ps for
+       ``bmb_accum_bank`` and none for the other units. Global routing estimates the clock
+       at the bank's macros about 20 ps earlier than the routed tree delivers it, and without
+       the margin the input ports into the macros' write data missed hold by up to 21.0 ps
+       after routing.
 
 Results
 -------
 
-Measured with ``make pnr UNIT=bmb_regs`` on the register unit as it stood before the
-register changes of this release (the new status, counter and table registers, the error
-log snapshot, the self-test and the table port, which brought it from about 24,600 to about
-43,800 cells in ``make synth``). The unit of this release has not been laid out. The flow ran with
-``NUM_CORES=2`` on a shared machine, so the wall time is only a guide.
+Each unit was laid out with ``make pnr UNIT=<unit>`` under the flow settings and port budgets
+of this release, on an eight-core machine shared with the other layouts, so the wall times
+are only a guide. Slacks are in ps at the slow (WC) and the fast (BC) corner, with the
+extracted parasitics and the built clock tree. Every unit in the table routed with 0
+unrouted nets and 0 violations after detailed routing, the SPEF annotates every net that
+needs it, and the SDC written back is the project's.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 24 9 9 9 9 16 14 10
 
-   * - Figure
-     - ``bmb_regs``
-     - Unit
-   * - Unrouted signal nets
-     - 0 of 33,606
-     -
-   * - Violations after detailed routing
-     - 0
-     -
-   * - Worst setup slack, slow corner (WC)
-     - 564.4
-     - ps
-   * - Worst hold slack, slow corner (WC)
-     - 45.1
-     - ps
-   * - Worst setup slack, fast corner (BC)
-     - 710.0
-     - ps
-   * - Worst hold slack, fast corner (BC)
-     - 37.0
-     - ps
-   * - Total negative slack, both checks, both corners
-     - 0.0
-     - ps
-   * - Endpoints
-     - 11,242
-     -
-   * - Cells after synthesis
-     - 24,673
-     -
-   * - Standard cells after routing (without fill, decap and tap cells)
-     - 32,872
-     -
-   * - Standard cell area after routing
-     - 3,796.3
-     - µm²
-   * - Core
-     - 89.3 × 89.1 (47.7% used)
-     - µm
-   * - Pins with a minimum and a maximum delay
-     - 4,540 of 4,540 (``clk_i`` aside)
-     -
-   * - Wall time of the flow
-     - 2 h 23 min
-     -
+   * - Unit (build)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Cells, µm²
+     - Core µm, used
+     - Wall time
+   * - ``bmb_regs`` (small)
+     - 5.6
+     - 11.4
+     - 114.5
+     - 33.4
+     - 29,783, 3,263.8
+     - 84.3 x 84.2, 46%
+     - 1 h 38 min
+   * - ``bmb_fine`` (small)
+     - 26.6
+     - 18.6
+     - 206.4
+     - 27.6
+     - 38,067, 4,908.6
+     - 107.2 x 107.2, 43%
+     - 2 h 43 min
+   * - ``bmb_seq``
+     - 15.7
+     - 24.2
+     - 177.2
+     - 14.3
+     - 6,666, 859.2
+     - 72.3 x 72.1, 17%
+     - 1 h 39 min
+   * - ``bmb_result`` (small)
+     - 5.3
+     - 47.4
+     - 207.0
+     - 12.2
+     - 67,338, 8,754.8
+     - 150.7 x 150.4, 43%
+     - 4 h 40 min
+   * - ``bmb_accum_bank``
+     - 191.2
+     - 26.0
+     - 662.6
+     - 21.7
+     - 9,658, 1,280.4
+     - 173.7 x 216.8, 30%
+     - 1 h 47 min
 
-The cell count grows by a third from synthesis to routing. Most of that is 3,771 tie cells
-on the unused set pins of the reset flops, 4,535 port buffers and 1,013 hold buffers added
-after clock tree synthesis.
+The cells are standard cells after routing, without fill, decap and tap cells. The bank also
+holds its three ``fakeram7_2048x39`` macros (10,160.9 µm²), and the result store its three
+``fakeram7_128x64`` macros. The used share of the core counts cells and macros. Detailed
+routing took the most memory, about 3 GB for ``bmb_seq``, 8 GB for ``bmb_regs``, 11 GB for
+``bmb_fine`` and the bank and 15 GB for ``bmb_result``.
 
-The worst setup path at the slow corner runs from ``paddr_i`` to the read data register
-``prdata_o``. The worst hold paths are a port into the maintenance data register, reset
-removal, and flops that feed themselves.
+The flows of ``bmb_regs``, ``bmb_accum_bank`` and ``bmb_fine`` ran before the stricter checks
+of this release were added to ``syn/pnr_sta.tcl`` and ``syn/pnr_report.py``, so those two
+scripts were run again by hand on their final databases, and they report the figures above
+with no finding. The flow of ``bmb_result`` was stopped after global routing, when its
+``make pnr`` was ended by mistake, and was finished by the flow's own makefile from the
+same folder with the same settings (global routing again, then detailed routing and the
+final reports). The two check scripts were then run on it by hand, so its wall time spans
+the break. ``bmb_peak`` and ``bmb_ingress`` were not laid out again after the flow change of
+this release (the repair after global routing). Their runs under it were stopped in
+detailed routing for lack of memory. The last complete runs of both, of the same RTL with the
+repair after global routing skipped, passed ``make pnr``.
 
-The sequencer
-~~~~~~~~~~~~~
-
-Measured with ``make pnr UNIT=bmb_seq NUM_CORES=2`` on the sequencer of this release under
-the present port budgets, on a machine shared with other builds and a second layout, so the
-wall time is only a guide. The clock pin is placed first and kept clear of the other pins
-(``syn/pnr_pins.tcl``) and the die is sized by the pins, as described under Flow settings.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 25 25
-
-   * - Figure
-     - ``bmb_seq``
-     - Unit
-   * - Unrouted signal nets
-     - 0 of 6,788
-     -
-   * - Violations after detailed routing
-     - 0
-     -
-   * - Worst setup slack, slow corner (WC)
-     - 17.4
-     - ps
-   * - Worst hold slack, slow corner (WC)
-     - 23.7
-     - ps
-   * - Worst setup slack, fast corner (BC)
-     - 177.3
-     - ps
-   * - Worst hold slack, fast corner (BC)
-     - 14.8
-     - ps
-   * - Total negative slack, both checks, both corners
-     - 0.0
-     - ps
-   * - Endpoints
-     - 1,852
-     -
-   * - Standard cells after routing (without fill, decap and tap cells)
-     - 6,664
-     -
-   * - Standard cell area after routing
-     - 859.1
-     - µm²
-   * - Core
-     - 72.3 × 72.1 (16.5% used)
-     - µm
-   * - Pins with a minimum and a maximum delay
-     - 5,469 of 5,469 (``clk_i`` aside)
-     -
-   * - Wall time of the flow
-     - 0 h 55 min
-     -
-
-The worst setup paths run from the timestamp flops to ``timestamp_o``, whose output delay is
-85% of the period because the fine estimator compares it without a flop. The worst hold
-paths are the reset input into the peak tracker's counter at the slow corner and output
-flops driving their ports directly at the fast corner.
-
-The peak search
-~~~~~~~~~~~~~~~
-
-Measured with ``make pnr UNIT=bmb_peak`` on the peak search of this release under the
-present port budgets. The run was made with ``NUM_CORES=2`` on a machine shared with another
-layout and simulator builds, so the wall time is only a guide. Detailed routing started from
-5,644 violations and ended with none.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 25 25
-
-   * - Figure
-     - ``bmb_peak``
-     - Unit
-   * - Unrouted signal nets
-     - 0 of 31,749
-     -
-   * - Violations after detailed routing
-     - 0
-     -
-   * - Worst setup slack, slow corner (WC)
-     - 134.3
-     - ps
-   * - Worst hold slack, slow corner (WC)
-     - 17.0
-     - ps
-   * - Worst setup slack, fast corner (BC)
-     - 243.8
-     - ps
-   * - Worst hold slack, fast corner (BC)
-     - 24.4
-     - ps
-   * - Total negative slack, both checks, both corners
-     - 0.0
-     - ps
-   * - Endpoints
-     - 2,777
-     -
-   * - Standard cells after routing (without fill, decap and tap cells)
-     - 31,787
-     -
-   * - Standard cell area after routing
-     - 4,270.5
-     - µm²
-   * - Core
-     - 102.7 × 102.6 (40.5% used)
-     - µm
-   * - Pins with a minimum and a maximum delay
-     - 5,336 of 5,336 (``clk_i`` aside)
-     -
-   * - Wall time of the flow
-     - 2 h 14 min
-     -
-
-The worst setup path at both corners runs from ``scan_valid_i`` to ``progress_o``, which
-crosses the unit without a flop and has its own port budgets. Next come the step counter of
-``bmb_peak_finish`` into the partial products of its squaring multiplier (+336.7 ps at the
-slow corner). The worst hold paths are control and scan word inputs into their registers at
-the slow corner and flop-to-flop stages of the multipliers at the fast corner.
-
-The accumulator bank
-~~~~~~~~~~~~~~~~~~~~
-
-Measured with ``make pnr UNIT=bmb_accum_bank NUM_CORES=4`` on the bank of this release,
-with its injection hit registered and under the present port budgets, at 30% utilization.
-The machine was shared with simulator builds, so the wall time is only a guide. Detailed
-routing started from 2,309 violations and ended with none. The layout is not clean,
-because hold is missed at both corners.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 25 25
-
-   * - Figure
-     - ``bmb_accum_bank``
-     - Unit
-   * - Unrouted signal nets
-     - 0 of 9,590
-     -
-   * - Violations after detailed routing
-     - 0
-     -
-   * - Worst setup slack, slow corner (WC)
-     - 236.8
-     - ps
-   * - Worst hold slack, slow corner (WC)
-     - −21.0 (12 endpoints, total −114.7)
-     - ps
-   * - Worst setup slack, fast corner (BC)
-     - 656.4
-     - ps
-   * - Worst hold slack, fast corner (BC)
-     - −1.4 (1 endpoint)
-     - ps
-   * - Endpoints
-     - 1,305
-     -
-   * - Cells after synthesis
-     - 8,421
-     -
-   * - Standard cells after routing (without fill, decap and tap cells)
-     - 9,304
-     -
-   * - Standard cell area after routing
-     - 1,254.6
-     - µm²
-   * - SRAM macros
-     - 3 (``fakeram7_2048x39``)
-     -
-   * - Core
-     - 173.7 × 216.8 (30.3% used)
-     - µm
-   * - Pins with a minimum and a maximum delay
-     - 487 of 487 (``clk_i`` aside)
-     -
-   * - Peak memory (detailed routing)
-     - 12.1
-     - GB
-   * - Wall time of the flow
-     - 1 h 09 min
-     -
-
-The worst setup paths at the slow corner run from output flops to ``busy_o`` and ``ecc_o``.
-The grants from ``maint_row_i`` are no longer among them. The hold misses are inputs
-(``maint_check_i``, ``maint_data_i`` and ``inject_flip_i``) into the write data pins
-``wd_in`` of the macros. Hold was repaired after clock tree synthesis, and the repair after
-global routing is skipped (``SKIP_INCREMENTAL_REPAIR``), so these paths lost their last
-picoseconds in routing.
-
-A second run aimed the bank's hold repair at 40 ps above zero (``HOLD_SLACK_MARGIN`` = 40,
-set for that run only). After global routing its worst setup slack at the slow corner was
-−78.7 ps, on the reset input into a queue flop, because the hold buffers that the margin
-put on the reset net delay its recovery check. The kernel stopped the run for lack of memory
-at 10.6 GB in the first detailed routing pass, while the CI run shared the machine. The
-figures above are the best of the two runs, so the bank has no clean layout of this
-release.
-
-Units not laid out
-~~~~~~~~~~~~~~~~~~
-
-The other units have no clean layout of this release, and the accumulator bank's layout
-above misses hold. Each run takes hours on a shared machine, and at most two run at once. They are in ``PNR_UNITS`` and run with
-``make pnr UNIT=<unit>`` as they stand.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Unit
-     - State
-   * - ``bmb_fine`` (small build)
-     - ``make pnr UNIT=bmb_fine`` on this release under the present budgets, at two cores:
-       every net routed (39,450), 0 violations, hold +15.0 ps (WC) and +32.4 ps (BC), setup
-       +221.7 ps at the fast corner, but setup −22.1 ps at the slow corner on one endpoint,
-       from ``timestamp_i[0]`` to the stale flag of ``res_o`` (bit 120). That path crosses
-       the unit without a flop and gets 35% of the period inside it. The next worst setup
-       slack is +30.1 ps. 37,952 cells, 4,894.1 µm², 11.3 GB in detailed routing, 2 h 54 min.
-       ``make gate-reset UNIT=bmb_fine`` found 6 of 7 outputs X before reset and all 7
-       (200 bits) known after it. An earlier run under the former budget was killed for
-       lack of memory at 8.2 GB.
-   * - ``bmb_result`` (small build)
-     - One run at two cores, stopped at 13.2 GB, 30% into the first detailed routing
-       pass with 2,792 violations, to leave memory for other jobs. Placement had ended
-       with no setup violation at the slow corner and 1,482 hold endpoints to repair.
-   * - ``bmb_regs`` (small build)
-     - Not run in this release. ``bmb_regs`` has an older clean layout at the default build
-       (above).
+The worst setup paths at the slow corner are flops driving outputs with large output
+delays (``timestamp_o`` of ``bmb_seq`` with 85% of the period outside and ``win_pixel_o``
+of ``bmb_fine`` with 80%) and, in ``bmb_regs``, the path from ``paddr_i`` to ``lg_req_o``,
+which crosses the unit without a flop in 30% of the period. The fine estimator's stale flag,
+which missed setup by 22.1 ps before its age compare became a kept module (see
+:doc:`synthesis`, Timing fixes in the RTL), is no longer among its worst paths. The bank's
+worst setup path runs from ``scan_row_i`` into a macro's write data. The worst hold paths
+are input ports into flops and, in the bank, ``inject_flip_i`` into the macros' write data,
+which the hold margin of the repair after global routing now leaves at +26.0 ps (WC). Without
+that margin the bank missed hold by 21.0 ps (WC) and 1.4 ps (BC) on the same kind of path.
 
 Gate-level reset check
 ----------------------
@@ -504,14 +310,10 @@ requires that some output is still X, so the check is shown to be able to fail, 
 ``rst_ni`` low for four cycles, releases it between edges and checks every output bit four
 cycles later. The testbench is generated by ``syn/gate_reset.py`` from the netlist's ports.
 
-Measured with ``make gate-reset UNIT=bmb_seq`` on the sequencer's layout of this release: 11
-of the 21 outputs are X before reset, and all 21 (268 bits) are known four cycles after
-reset. On the bank's layout of this release, ``make gate-reset UNIT=bmb_accum_bank`` found
-16 of 20 outputs X before reset and all 20 (242 bits) known after it. On the peak search's layout of
-this release, ``make gate-reset UNIT=bmb_peak`` found 4 of 5 outputs X before reset and all 5
-(71 bits) known after it. On the older register layout above, ``make gate-reset
-UNIT=bmb_regs`` found 8 of the 10 outputs X before reset and all 10 (3,604 bits) known after
-it. The whole block's netlist
+Measured on the layouts of the table above: ``make gate-reset UNIT=bmb_seq`` found 11 of
+21 outputs X before reset and all 21 (268 bits) known four cycles after it, ``bmb_regs`` 12
+of 15 and all 15 (5,625 bits), ``bmb_fine`` 6 of 7 and all 7 (200 bits), and
+``bmb_accum_bank`` 16 of 20 and all 20 (242 bits), and ``bmb_result`` 13 of 27 and all 27 (628 bits). The whole block's netlist
 from ``make synth`` has its own runs (:doc:`synthesis`, Gate-level runs of the whole block).
 
 What is not covered
@@ -523,10 +325,9 @@ What is not covered
   the half bit, and ``bmb_accum`` outside its banks, such as the injection enable from
   ``inject_i`` and the gate of the scan valid by the sequencer's stop flag). It is timed
   only by ``make synth`` on the whole block.
-* The layout of ``bmb_regs`` above was made under an earlier budget of 30% of the period
-  outside every unit port and has not been repeated under the present one. The budgets of
-  the paths through ``bmb_fine``, ``bmb_result``, ``bmb_ingress`` and ``bmb_regs`` are set
-  from the logic depth of the elaborated units and have not been met in a layout yet.
+* The budgets of the paths that cross a unit without a flop are set from the logic depth of
+  the elaborated units. The two sides of a crossing are met in two separate layouts, never
+  in one.
 * The slacks include no clock uncertainty and no timing derate, so they hold no margin for
   clock jitter or on-chip variation.
 * Parasitics are extracted at one RC corner and used for both timing corners.

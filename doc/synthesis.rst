@@ -147,9 +147,8 @@ There are two timing exceptions, both about the reset:
 Results
 -------
 
-Measured with ``make synth`` on the default build, slow corner, on the RTL of commit
-49cef2a. The flow took 25 minutes on an eight-core machine, with the small build's
-synthesis and ``make gate-sim-rtl`` running beside it.
+Measured with ``make synth`` on the default build, slow corner, on commit 59b7bbf. The flow
+ran on an eight-core machine shared with four layouts.
 
 .. list-table::
    :header-rows: 1
@@ -159,7 +158,7 @@ synthesis and ``make gate-sim-rtl`` running beside it.
      - Value
      - Unit
    * - Worst setup slack
-     - 307.1
+     - 110.1
      - ps
    * - Total negative slack
      - 0.0
@@ -168,10 +167,10 @@ synthesis and ``make gate-sim-rtl`` running beside it.
      - 0 of 50,216
      -
    * - Standard cells
-     - 381,096
+     - 378,770
      -
    * - Standard cell area
-     - 49,479.1
+     - 49,212.3
      - µm²
    * - SRAM macros
      - 24 ``fakeram7_2048x39`` and 3 ``fakeram7_128x64``
@@ -180,12 +179,11 @@ synthesis and ``make gate-sim-rtl`` running beside it.
      - 81,524.5
      - µm²
    * - Total area
-     - 131,003.6
+     - 130,736.8
      - µm²
 
-450 MHz is met before placement, at the ports and in every unit, with at least 307 ps to
-spare. Every output bit that is not a constant (203 of them) comes from a flop. The worst
-path into each unit:
+450 MHz is met before placement, at the ports and in every unit, with at least 110 ps to
+spare. The worst path into each unit:
 
 .. list-table::
    :header-rows: 1
@@ -195,41 +193,44 @@ path into each unit:
      - Slack (ps)
      - Worst path
    * - ``bmb_accum``
-     - 307.1
+     - 110.1
      - a bank's correct-stage valid (``fix_valid_q``) through the merge of pending
        increments and the saturating add into the hold word (``hold_word_q``)
    * - ``bmb_result``
-     - 327.1
+     - 242.9
      - the sequencer's timestamp through the commit point's age check to the record
        queue's count
-   * - ``bmb_peak``
-     - 332.5
-     - matched filter taps to the sum of squared taps
    * - ``bmb_regs``
-     - 381.3
+     - 299.0
      - ``paddr_i`` to ``pslverr_o``'s flop
+   * - ``bmb_peak``
+     - 331.9
+     - matched filter taps to the sum of squared taps
    * - ``bmb_fine``
-     - 466.9
+     - 437.4
      - peak bookkeeping of the estimator (``st_count_q`` to ``buf_peak_bin_q``)
-   * - ``bmb_ingress``
-     - 670.9
-     - loss counter update
    * - ``bmb_seq``
-     - 676.6
-     - the ingress shot count to the frame counters
+     - 592.3
+     - the frame end index to the degraded frame count
+   * - ``bmb_ingress``
+     - 710.4
+     - loss counter update
    * - Top-level ports
-     - 1,383.3
+     - 1,385.2
      - ``m_axi_awvalid_o`` from its flop
 
-The accumulator's logic outside its banks belongs to no unit that is laid out alone (see
-:doc:`layout`), so this is its only timing. Its worst path, with 338.0 ps, runs from a
-bank's address error flag (``u_ecc.fix_address_o``) into the error counters (``stat_o``).
-The readout scan has at least 567.0 ps and the scan of the empty engine 908.5 ps.
+The same RTL in the bank gave 307.1 ps in the run of commit 49cef2a, before the fine
+estimator's age compare became a kept module. ABC maps the whole flat netlist at once, so a
+change anywhere can move slack elsewhere by this much. The accumulator's logic outside its
+banks belongs to no unit that is laid out alone (see :doc:`layout`), so ``make synth`` is
+its only timing. The report does not separate it from the banks. In the run of commit
+49cef2a its worst path had 338.0 ps, from a bank's address error flag into the error
+counters.
 
 Cells and area of each unit come from the run that keeps the hierarchy (see Running it).
 The area includes the macros, so the accumulator and its banks carry the 24 histogram
-macros and the result store the three table macros. That run has 423,497 standard cells in
-total against 381,096 in the flat run, because no logic is optimized across the kept
+macros and the result store the three table macros. That run has 421,681 standard cells in
+total against 378,770 in the flat run, because no logic is optimized across the kept
 module boundaries.
 
 .. list-table::
@@ -241,37 +242,37 @@ module boundaries.
      - Macros
      - Area (µm²)
    * - ``u_ingress``
-     - 88,504
+     - 88,361
      - 0
-     - 10,545.3
+     - 10,537.4
    * - ``u_accum``
-     - 112,335
+     - 110,763
      - 24
-     - 95,415.9
+     - 95,338.0
    * - ``u_accum.g_bank[0..7].u_bank``, each
-     - 8,267 to 9,689
+     - 8,354 to 9,181
      - 3
-     - 11,210.5 to 11,364.7
+     - 11,225.1 to 11,320.5
    * - ``u_peak``
-     - 32,081
+     - 32,113
      - 0
-     - 3,751.2
+     - 3,755.2
    * - ``u_fine``
-     - 78,096
+     - 78,149
      - 0
-     - 10,225.5
+     - 10,235.9
    * - ``u_seq``
-     - 5,792
+     - 5,774
      - 0
-     - 770.8
+     - 769.5
    * - ``u_result``
-     - 62,863
+     - 62,680
      - 3
-     - 9,336.4
+     - 9,326.1
    * - ``u_regs``
-     - 43,814
+     - 43,829
      - 0
-     - 5,428.8
+     - 5,423.0
    * - ``bmb_tcspc`` (ports, reset synchronizer)
      - 12
      - 0
@@ -280,7 +281,7 @@ module boundaries.
 Timing fixes in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Eight paths are shaped for 450 MHz. In their plain form they miss it or leave too little
+Nine paths are shaped for 450 MHz. In their plain form they miss it or leave too little
 for the wire delay of placement. The structure below leaves everything seen at the ports as
 it is, except that the register unit's reads described last take a wait state more.
 
@@ -321,6 +322,17 @@ cycle before the transfer ends, and PSLVERR of a write to an idle-only register 
 cycle for its sample of ``STATUS.IDLE``. So no path runs from a port to a port, and the
 setup-phase answer of ``LG`` words 1 to 3 ends at ``prdata_q`` (see the Registers document,
 Bus behaviour).
+
+The fine estimator's stale mark compares the block timestamp, which arrives 15% into the
+cycle, with the frame's timestamp and must leave the unit in ``res_o`` 35% later. In the
+flat netlist the flow's ABC run maps that 16-bit age compare as a ripple borrow of 14
+majority cells, because ABC takes every input to arrive at the clock edge and so sees no
+need for speed, and the layout missed setup by 22.1 ps. The compare is therefore the module
+``bmb_ts_age`` with the ``keep_hierarchy`` attribute. Mapped on its own, its one path is
+critical and ABC balances it. In ``make pnr UNIT=bmb_fine`` the path is no longer among the
+unit's worst, which start at +26.6 ps (see the Layout document, Results). Both ``make synth``
+and ``make pnr`` keep the module, and ``syn/synth_report.py`` adds its cells to the flat
+total.
 
 The ring writer's response watchdog used to subtract a 25-bit cycle stamp, chosen by the
 response pointer, from a free-running cycle count and compare the difference with

@@ -8,8 +8,8 @@ SECDED-protected SRAM banks, finds two returns per pixel and writes checked, tim
 interrupt queue sit behind a 32-bit APB4 slave.
 
 Version: 1.0 release candidate. Every feature is built and no hang is known. Release 1.0
-waits for a fix of the loss count (`LOSS` is cleared only by reset) and the layouts of the
-remaining units (the accumulator bank misses hold by 21 ps), see Known issues.
+waits for a fix of the loss count (`LOSS` is cleared only by reset) and new layouts of the peak search and the ingress under the flow settings of this release, see
+Known issues.
 
 ```
    ev lanes x2 ──► ┌─────────┐ inc x2 ┌──────────────┐ scan words ┌───────────┐
@@ -136,7 +136,7 @@ need eqy and SymbiYosys.
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` and the reported faults of `dv/mutants/reported.tsv`, each compiled once and run against its own test, `MUTANT_JOBS` at a time (`doc/verification.rst`, Mutation testing) |
 | `make mutant-proofs` | the equivalence proofs behind waived test bugs, `dv/mutants/proofs/`, side by side |
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 450 MHz (outside CI) |
-| `make pnr` | layout of each unit through routing, checked at the slow and the fast corner (`UNIT=<module>` for one, outside CI) |
+| `make pnr` | layout of each unit through routing, checked at the slow and the fast corner (`UNIT=<module>` for one, outside CI). The block is laid out unit by unit: `bmb_ingress`, `bmb_fine`, `bmb_result` and `bmb_regs`, each over 40,000 cells in `make synth`, at the small build, the accumulator as one of its eight banks (`bmb_accum_bank`), and `bmb_peak` and `bmb_seq` whole at the default build (Layout document) |
 | `make port-paths` | each unit's paths from an input port to an output port that pass no flop, which get port budgets of their own in `syn/bmb_tcspc.sdc` (`UNIT=<module>` for one, outside CI) |
 | `make gate-reset` | the routed netlist of a laid-out unit in Icarus from all-X state through reset (outside CI) |
 | `make gate-sim` | the netlist of `make synth` runs `test-top-smoke` in Verilator with the ASAP7 cell models and the testbench's SRAM models (`make gate-sim-rtl`: the same gate testbench on the RTL; outside CI) |
@@ -178,14 +178,14 @@ target that measured it.
 | Self-test | every pass bit set in 176 cycles on an idle block. An answer held back ends it after 8,192 cycles of its step with TIMEOUT and STEP (0x0000_0006 in a maintenance step, 0x0006_0706 in a table step); the late answer is dropped, a late write of a maintenance step keeps its fault, and the next self-test passes, with every design assertion on. Started at each of the 21 cycles from 70 to 50 before a wrap sweep at `TS_PRESCALE` 0, it reads 0x0000_3F02 every time | `make test-top-selftest`, `make test-top-selftest_timeout`, `make test-top-selftest_sweep` |
 | Lost markers move no phase boundary | lost markers at every frame boundary, two and three in a row, across the sequence wrap and with re-grids: every record exact with the degraded flag of its frame, both invariants exact, `SHOTS_LOST` and `DEGRADED_FRAMES` as the model has them | `make test-top-lost_markers`, `make test-top-marker_wrap`, `make test-top-regrid` |
 | Corner cases in the small and wide builds | a return in the first and the last coarse bin, two targets in one coarse bin, a saturated retroreflector bin with 10-bit and 14-bit counters and its clip count, an ECC error during the peak search: every record exact against the model, both invariants exact | `make test-top-small-corners` and the `small-` and `wide-` forms of `corners`, `two_bin`, `clip_fine`, `ecc_mid_search` |
-| 450 MHz in ASAP7 (slow corner, before placement) | met on the RTL of commit 49cef2a: worst setup slack +307.1 ps (a bank's hold stage, from the correct stage's valid through the saturating add into the hold word), 0 failing endpoints of 50,216; worst slack into each unit: accumulator +307.1 ps, result store +327.1, peak search +332.5, registers +381.3, fine estimator +466.9, ingress +670.9, sequencer +676.6, top-level ports +1,383.3; every output bit that is not a constant from a flop; 381,096 cells, 131,004 um^2 with 27 macros; the accumulator outside its banks, which no layout covers, +338.0 ps; the worst path and cells of every unit in the report and the Synthesis document (Results) | `make synth` |
-| Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | under unit port budgets that add up to the period on every crossing: `bmb_seq` of this release clean, 0 unrouted nets, 0 violations, worst setup +17.4 ps (WC) and +177.3 ps (BC), worst hold +23.7 ps (WC) and +14.8 ps (BC), 6,664 cells, 859 um^2. `bmb_accum_bank` with three macros routed with 0 unrouted nets and 0 violations, setup +236.8 ps (WC) and +656.4 ps (BC), but hold −21.0 ps (WC) and −1.4 ps (BC), so not clean (known issues). `bmb_peak` of this release clean, 0 unrouted nets, 0 violations, setup +134.3 ps (WC) and +243.8 ps (BC), hold +17.0 ps (WC) and +24.4 ps (BC), 31,787 cells, 4,270.5 um^2. `bmb_fine` (small build) routed with 0 unrouted nets and 0 violations, hold +15.0 ps (WC) and +32.4 ps (BC), setup +221.7 ps (BC) but −22.1 ps (WC) on one endpoint, so not clean (known issues). A clean layout of an earlier release under the former 30% budget: `bmb_regs` (+564.4 ps, +37.0 ps). Not met for the other units (known issues). No clock uncertainty or derate in these slacks | `make pnr UNIT=bmb_seq`, `make pnr UNIT=bmb_peak`, `make pnr UNIT=bmb_fine`, `make pnr UNIT=bmb_accum_bank NUM_CORES=4` |
+| 450 MHz in ASAP7 (slow corner, before placement) | met on commit 59b7bbf: worst setup slack +110.1 ps (a bank's hold stage, from the correct stage's valid through the saturating add into the hold word), 0 failing endpoints of 50,216; worst slack into each unit: accumulator +110.1 ps, result store +242.9, registers +299.0, peak search +331.9, fine estimator +437.4, sequencer +592.3, ingress +710.4, top-level ports +1,385.2; 378,770 cells, 130,736.8 um^2 with 27 macros; the worst path and cells of every unit in the report and the Synthesis document (Results) | `make synth` |
+| Layout of each unit at 450 MHz: every net routed, no DRC violation, no negative setup or hold slack at the slow and the fast corner | under unit port budgets that add up to the period on every crossing, 0 unrouted nets and 0 violations in each of: `bmb_regs` (small build) setup +5.6 ps (WC) and +114.5 ps (BC), hold +11.4 and +33.4; `bmb_fine` (small build) setup +26.6 and +206.4, hold +18.6 and +27.6; `bmb_seq` setup +15.7 and +177.2, hold +24.2 and +14.3; `bmb_accum_bank` with its three macros setup +191.2 and +662.6, hold +26.0 and +21.7; `bmb_result` (small build) with its three macros setup +5.3 and +207.0, hold +47.4 and +12.2; `bmb_peak` and `bmb_ingress` not laid out again under the flow settings of this release (known issues). No clock uncertainty or derate in these slacks (Layout document, Results) | `make pnr UNIT=<unit>` |
 | The synthesized netlist passes a top-level test | `test-top-smoke` on the netlist of `make synth` (RTL of commit 49cef2a): 384 records in the ring, every one equal to the model, 15,849 accepted events, no drop or clip, 376,042 cycles; on the small build's netlist 96 records, every one equal to the model, 3,848 accepted events; the records are judged at the ring, the channels inside the block are not watched | `make gate-sim`, `make gate-sim SYNTH_BUILD=small` |
-| Every output known after reset from an all-X start, gate level | whole block, netlist of `make synth` (RTL of commit 49cef2a): all 6 control outputs (AXI valids and ready, `pready_o`, `pslverr_o`, `irq_o`) and all 19 outputs known 4 cycles after reset, 11 of 19 X before it, and the same on the small build's netlist; `bmb_seq` layout of this release: all 21 outputs (268 bits) known; `bmb_peak` layout of this release: all 5 outputs (71 bits) known; `bmb_accum_bank` layout of this release (not clean): all 20 outputs (242 bits) known | `make gate-reset-top`, `make gate-reset UNIT=bmb_seq`, `make gate-reset UNIT=bmb_peak`, `make gate-reset UNIT=bmb_accum_bank` |
+| Every output known after reset from an all-X start, gate level | whole block, netlist of `make synth` (RTL of commit 49cef2a): all 6 control outputs (AXI valids and ready, `pready_o`, `pslverr_o`, `irq_o`) and all 19 outputs known 4 cycles after reset, 11 of 19 X before it, and the same on the small build's netlist; on the layouts of this release, all outputs known after reset: `bmb_seq` 21 (268 bits), `bmb_regs` 15 (5,625 bits), `bmb_fine` 7 (200 bits), `bmb_accum_bank` 20 (242 bits), `bmb_result` 27 (628 bits) | `make gate-reset-top`, `make gate-reset UNIT=<unit>` |
 | Every deliberate test bug killed or proved equivalent, at most two waived by argument | the whole table of 39 rows in `.ci/run`: 35 killed, 2 proved equivalent in every build (M0008 by eqy, M0029 by a Yosys `sat` miter, both proved again by `make mutant-proofs`), 2 waived by argument (M0010, and M0030 in the small build only; M0030 is proved by eqy in the default and wide builds), 0 survived, 0 build errors, 0 time-outs, 2,118 s of CPU with the reported fault below. The one reported fault (`dv/mutants/reported.tsv`) is killed by `test-top-ring` | `make mutants`, `make mutant-proofs` |
 | 90% of lines and branches of the RTL, block and each unit, and every cover point of the test plan | block 97.0% of lines and 97.5% of branches; ingress 100.0/100.0, accumulator 97.7/99.6, peak search 100.0/100.0, fine estimator 96.3/94.2, sequencer 99.5/99.3, result store 97.0/100.0, registers 98.3/97.4 (lines/branches %, no exclusion), over all 108 tests; every cover point of the test plan hit, `cover_sweep_queued_record` once (`make test-top-sweep_queued`) | `make coverage` after `make test`, in `.ci/run` |
 | Formal proofs at small sizes: order, nothing lost or duplicated, progress | proved by induction: `bmb_fifo` (depths 1, 3 and 4), `bmb_skid`, one ingress lane (accepted equal forwarded plus dropped), the interrupt queue (order, no loss with room, LOST at a full queue) and the ring writer (pointer moves only on OKAY, no burst across 4 KB or the ring's end, AW and W beat counts agree with W allowed ahead of the AW handshake, at most four outstanding, and no response of an earlier ring moves the pointer or the sent count, with no assumption on ENABLE); the record check code as masked parities equal to the bit-serial CRC-8 for every body; the histogram bank at its smallest build (four rows, a queue of 4, 6-bit counters): the scan slot (granted in its phase, no wait of 16 cycles), the maintenance slot (the bank's share of the 24-cycle bound), the queue bookkeeping of a tracked row, the ECC path of that row, the word lemmas of the saturating add and the word properties (a scan read of the row returns every increment pushed before its grant, and counters plus clip count equal the increments pushed), by induction | `make formal` in `.ci/run`: 10 of 10 proofs passed in 78 s on eight cores (`bank` 78 s, `bank_lemma` 45 s, `bank_word` 18 s) |
-| CI within half an hour on eight cores and 90 minutes on two | eight cores: not met, 2,915 s (48.6 min) on a fresh clone with an empty HOME, 18,860 s of CPU: lint 9 s, test 2,251 s wall and 14,494 s CPU (108 tests, the six simulator builds 1,780 s of CPU), coverage 6 s, elab 9 s, formal 89 s, mutant-proofs 250 s, and the mutant rows beside the tests ended 2,906 s after their start (3,366 s CPU). A layout run shared the machine throughout. Two cores: not measured; at least 9,430 s (157 min) from that CPU total, over the limit (known issues) | `.ci/run` |
+| CI within half an hour on eight cores and 90 minutes on two | not met: on four of eight cores (`taskset`), on a fresh clone with an empty HOME and a layout sharing the machine, passed in 3,875 s (64.6 min) and 12,561 s of CPU: lint 12 s, test 2,319 s wall and 9,109 s CPU, coverage 5 s, elab 9 s, formal 74 s, mutant-proofs 238 s, and the mutant rows beside the tests ended 3,863 s after their start (2,626 s CPU). Two cores: not measured; at least 6,280 s (105 min) from that CPU total, over the limit (known issues) | `.ci/run` |
 
 The accuracy comparison accepts a record that matches the model with the ambient moved by
 one background step where the floored fixed-point background falls on the other side of a
@@ -223,7 +223,7 @@ decision (see the fine estimator's Testbench files section). The range must stil
   waits for the record queue counts as making no progress and is given up with a watchdog
   record (Fine estimator document, Watchdog).
 - `make synth` is synthesis and static timing before placement, with an ideal clock and no
-  wire parasitics, at the slow corner only. Its +307.1 ps is the only timing figure of the
+  wire parasitics, at the slow corner only. Its +110.1 ps is the only timing figure of the
   whole block, and the only timing of the accumulator's logic outside its banks and of the
   glue of `bmb_tcspc`.
 - Layout (`make pnr`, unit by unit, see the Layout document). A unit laid out alone leaves
@@ -231,27 +231,21 @@ decision (see the fine estimator's Testbench files section). The range must stil
   up to the period, and the paths that cross a unit without a flop have port budgets of
   their own in `syn/bmb_tcspc.sdc` (`make port-paths` lists them). The slacks include no
   clock uncertainty and no timing derate, so they hold no margin for clock jitter or
-  on-chip variation. The accumulator bank, with its injection hit now registered, routes
-  with no unrouted net and no DRC violation and meets setup (+236.8 ps WC, +656.4 ps BC),
-  but misses hold by 21.0 ps at the slow corner (12 endpoints) and 1.4 ps at the fast
-  corner, on input ports into the macros' write data (`make pnr UNIT=bmb_accum_bank
-  NUM_CORES=4`, 12.1 GB). A second run with a hold margin of 40 ps missed setup by 78.7 ps
-  on the reset input after global routing and was stopped for lack of memory at 10.6 GB in
-  detailed routing while the CI run shared the machine. `make gate-reset
-  UNIT=bmb_accum_bank` leaves all 20 outputs (242 bits) of the first layout known.
-  `bmb_seq` and `bmb_peak` of this release are clean under the present budgets
-  (`make pnr UNIT=bmb_seq`, `make pnr UNIT=bmb_peak`). `bmb_regs` has a clean layout of an
-  earlier release under the former 30% budget. `bmb_fine` at the small build routes
-  with 0 unrouted nets and 0 violations and meets hold at both corners, but misses setup
-  by 22.1 ps at the slow corner on one endpoint, from `timestamp_i` to the stale flag of
-  `res_o`, a path that crosses the unit without a flop and has 35% of the period inside it
-  (`make pnr UNIT=bmb_fine`, one run under the present budgets). Moving budget from
-  `bmb_result`'s side of that crossing or a flop on the stale flag would close it, and
-  neither was tried. `bmb_result` at the small build was stopped at 13 GB, 30% into its
-  first pass with 2,792 violations, in an earlier run under the former budget.
-  `bmb_regs` and `bmb_ingress` at the small build were not run in this release. The block
-  has not been assembled from units, and the glue of `bmb_tcspc` and the logic of
-  `bmb_accum` outside its banks belong to no laid-out unit, so no budget covers them.
+  on-chip variation. The block has not been assembled from units, and the glue of
+  `bmb_tcspc` and the logic of `bmb_accum` outside its banks (about 41,000 cells in
+  `make synth`) belong to no laid-out unit, so no budget covers them. Bank 0 stands for all
+  eight banks, which differ only in the bank number folded into their codes.
+- `bmb_regs` meets setup after routing by only 5.6 ps (WC), on `paddr_i` to `lg_req_o`, a
+  path that crosses the unit without a flop in 30% of the period.
+- `bmb_peak` and `bmb_ingress` were not laid out again after the flow change of this release
+  (timing repair after global routing). Both runs were stopped in detailed routing for lack
+  of memory while other layouts ran. Their last complete runs, of the same RTL with that
+  repair skipped, passed `make pnr`, so a clean `make pnr` of all seven units in one go has
+  not been shown.
+- The layout of `bmb_result` meets setup by 5.3 ps (WC), on `lg_req_i` to `lg_rsp_o`, a path
+  that crosses the unit without a flop in 25% of the period. Its flow was finished by the
+  flow's own makefile after its `make pnr` was ended at global routing, and the checks were
+  then run by hand (Layout document, Results).
 - Only `test-top-smoke` has run on the gate-level netlists. Verilator 5.052 takes 72
   minutes and 7.3 GB to compile the default build's netlist (`make gate-sim`) and 42
   minutes for the small build's. A profile of an earlier run put most of that in one list
@@ -303,10 +297,9 @@ decision (see the fine estimator's Testbench files section). The range must stil
 - `make test-top-host_inject` no longer checks that a host `LG_INJECT` is held back while
   `SELFTEST_STATUS.PENDING` is set, because the self-test timeout no longer leaves a long
   PENDING.
-- `.ci/run` on two cores has not been measured, and eight cores do not meet the half-hour
-  aim. The last run took 2,915 s and 18,860 s of CPU on eight cores while a layout shared
-  the machine. At that total two cores need at least 9,430 s (157 min), over the
-  120-minute limit. A profile of `make test-top-throughput` puts about 70% of the time in
+- `.ci/run` on two cores has not been measured, and the half-hour aim is not met. The last
+  run took 3,875 s and 12,561 s of CPU on four cores while a layout shared the machine. At
+  that total two cores need at least 6,280 s (105 min), close to the 120-minute limit. A profile of `make test-top-throughput` puts about 70% of the time in
   evaluating the design and the testbench's always blocks, about 11% in Verilator's
   assertion control and about a quarter in coverage counters (Verification document,
   Continuous integration).
